@@ -1,0 +1,453 @@
+// Shared configuration, widths and the records that pass between Nenana-GNSS units.
+package nen_pkg;
+
+  // Constants serve every unit, so a single build leaves some of them unused.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // ==========================================================================
+  // CONFIGURATION
+  // ==========================================================================
+
+  typedef struct packed {
+    int unsigned bands;              // RF bands
+    int unsigned lanes_per_band;     // correlator lanes per band
+    int unsigned contexts_per_lane;  // channel contexts per lane
+    int unsigned block_samples;      // samples per ring block
+    int unsigned ring_blocks;        // blocks per band ring
+    int unsigned sample_fifo_depth;  // entries per band sample FIFO
+    int unsigned shadow_slots;       // command slots per channel
+    int unsigned code_ram_words;     // 64-bit words of memory code
+    int unsigned fft_max_points;     // largest acquisition FFT
+    int unsigned snapshot_samples;   // acquisition snapshot size
+    int unsigned acq_queue_depth;    // acquisition jobs waiting
+    int unsigned cmd_queue_depth;    // NCO command store entries
+    int unsigned cmd_status_depth;   // command status FIFO entries
+    int unsigned record_rings;       // host record rings
+    int unsigned axi_max_burst;      // beats per AXI4 burst
+    int unsigned axi_outstanding;    // AXI4 writes in flight
+    int unsigned event_inputs;       // external event pins
+    int unsigned lane_dump_depth;    // lane dump FIFO entries
+  } nen_cfg_t;
+
+  localparam nen_cfg_t NEN_CFG_DEFAULT = '{
+      bands: 2,
+      lanes_per_band: 3,
+      contexts_per_lane: 12,
+      block_samples: 512,
+      ring_blocks: 16,
+      sample_fifo_depth: 8,
+      shadow_slots: 2,
+      code_ram_words: 4096,
+      fft_max_points: 8192,
+      snapshot_samples: 32768,
+      acq_queue_depth: 4,
+      cmd_queue_depth: 64,
+      cmd_status_depth: 64,
+      record_rings: 4,
+      axi_max_burst: 16,
+      axi_outstanding: 4,
+      event_inputs: 4,
+      lane_dump_depth: 4
+  };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned nen_channels(nen_cfg_t cfg);
+    return cfg.bands * cfg.lanes_per_band * cfg.contexts_per_lane;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // FIXED WIDTHS
+  // ==========================================================================
+
+  localparam int unsigned SampleRailWidth = 4;
+  localparam int unsigned SampleIndexWidth = 64;
+  localparam int unsigned BlockOffsetWidth = 9;  // 512 samples per block
+  localparam int unsigned BlockNumWidth = SampleIndexWidth - BlockOffsetWidth;
+  localparam int unsigned RingWordSamples = 32;
+  localparam int unsigned RingWordWidth = RingWordSamples * 8;
+  localparam int unsigned RingWordIndexWidth = 4;  // 16 words per block
+  localparam int unsigned BlockCountWidth = 10;  // 0 to 512
+  localparam int unsigned BandGenWidth = 8;
+  localparam int unsigned ChannelWidth = 7;
+  localparam int unsigned ChannelGenWidth = 8;
+  localparam int unsigned TagWidth = 16;
+
+  localparam int unsigned CarrPhaseWidth = 32;
+  localparam int unsigned CarrWholeWidth = 32;
+  localparam int unsigned CodeFracWidth = 48;
+  localparam int unsigned CodeChipWidth = 16;
+  localparam int unsigned CodeEpochWidth = 32;
+  localparam int unsigned CodeAdjWidth = 51;  // signed, 2^-48 chip, limit is two chips
+  localparam int unsigned TapOffsetWidth = 10;  // signed, 1/64 chip, limit is four chips
+  localparam int unsigned LfsrWidth = 14;
+  localparam int unsigned SubcarrierSlots = 16;
+  localparam int unsigned IntPeriodsWidth = 8;
+  localparam int unsigned AccWidth = 32;
+  localparam int unsigned DumpCountWidth = 32;
+  localparam int unsigned CodeRamAddrWidth = 12;
+
+  localparam int unsigned Taps = 6;
+  localparam int unsigned TapVeryEarly = 0;
+  localparam int unsigned TapEarly = 1;
+  localparam int unsigned TapPrompt = 2;
+  localparam int unsigned TapLate = 3;
+  localparam int unsigned TapVeryLate = 4;
+  localparam int unsigned TapNoise = 5;
+
+  localparam int unsigned RecordBeats = 4;  // every record is 64 bytes
+  localparam int unsigned AxiDataWidth = 128;
+
+  // ==========================================================================
+  // SAMPLES, FIFO ENTRIES AND RING
+  // ==========================================================================
+
+  typedef logic [SampleIndexWidth-1:0] sample_index_t;
+  typedef logic [BlockNumWidth-1:0] block_num_t;
+  typedef logic [BlockOffsetWidth-1:0] block_offset_t;
+  typedef logic [BlockCountWidth-1:0] block_count_t;
+  typedef logic [BandGenWidth-1:0] band_gen_t;
+
+  typedef struct packed {
+    logic signed [SampleRailWidth-1:0] q;
+    logic signed [SampleRailWidth-1:0] i;
+  } sample_t;
+
+  // band sample FIFO entry, 73 bits
+  typedef struct packed {
+    sample_index_t   index;
+    logic            valid;
+    sample_t sample;
+  } fifo_entry_t;
+
+  // front end to ring writer, one per sample index in order
+  typedef struct packed {
+    sample_index_t   index;
+    sample_t sample;
+    logic            gap;       // RF valid was low
+    logic            overflow;  // index missing at the FIFO
+    logic            blanked;
+  } fe_sample_t;
+
+  typedef struct packed {
+    logic      gap;
+    logic      overflow;
+    logic      overrun;
+    logic      blanked;
+    band_gen_t band_gen;
+  } block_flags_t;
+
+  typedef struct packed {
+    block_num_t   block;
+    block_count_t gap_count;
+    block_count_t overflow_count;
+    block_count_t blank_count;
+    band_gen_t    band_gen;
+    logic         overrun;
+  } block_meta_t;
+
+  typedef struct packed {
+    block_num_t                    block;
+    logic [RingWordIndexWidth-1:0] word;
+  } ring_addr_t;
+
+  // Lane or acquisition read port. A stream starts at addr and returns words of that block in order.
+  typedef struct packed {
+    logic       start;  // begin a stream at addr
+    ring_addr_t addr;
+    logic       pop;    // head word consumed
+  } ring_rd_req_t;
+
+  typedef struct packed {
+    logic                     valid;  // head word present
+    ring_addr_t               addr;
+    logic [RingWordWidth-1:0] data;   // sample k of the word in bits [8k+7:8k]
+    block_flags_t             flags;  // flags of the block the head word belongs to
+  } ring_rd_rsp_t;
+
+  // ==========================================================================
+  // CHANNELS, COMMANDS AND LOOP UPDATES
+  // ==========================================================================
+
+  typedef logic [ChannelWidth-1:0] channel_t;
+  typedef logic [ChannelGenWidth-1:0] channel_gen_t;
+
+  typedef enum logic [1:0] {
+    ModeScalar = 2'd0,
+    ModeVector = 2'd1,
+    ModeHybrid = 2'd2
+  } chan_mode_e;
+
+  typedef enum logic {
+    CodeLfsr   = 1'b0,
+    CodeMemory = 1'b1
+  } code_source_e;
+
+  typedef logic signed [TapOffsetWidth-1:0] tap_offset_t;
+
+  // Gold-code register pair, or memory code
+  typedef struct packed {
+    code_source_e                source;
+    logic [LfsrWidth-1:0]        g1_feedback;
+    logic [LfsrWidth-1:0]        g1_output;
+    logic [LfsrWidth-1:0]        g1_init;
+    logic [CodeChipWidth-1:0]    g1_restart;        // 0 is none
+    logic [LfsrWidth-1:0]        g2_feedback;
+    logic [LfsrWidth-1:0]        g2_output;
+    logic [LfsrWidth-1:0]        g2_init;
+    logic [CodeChipWidth-1:0]    g2_restart;        // 0 is none
+    logic [CodeChipWidth-1:0]    length;            // chips per primary period
+    logic [CodeRamAddrWidth-1:0] memory_base;       // word of chip 0
+    logic [CodeRamAddrWidth-1:0] secondary_base;
+    logic [CodeChipWidth-1:0]    secondary_length;  // 0 is none
+    logic [SubcarrierSlots-1:0]  subcarrier;
+  } code_cfg_t;
+
+  // staged by the host, applied by a commit
+  typedef struct packed {
+    code_cfg_t                        code;
+    tap_offset_t [Taps-1:0]           tap_offset;
+    chan_mode_e                       mode;
+    logic [IntPeriodsWidth-1:0]       int_periods;       // code periods per integration
+    logic [CodeEpochWidth-1:0]        first_dump_epoch;
+    logic signed [CarrPhaseWidth-1:0] carr_step;
+    logic [CarrPhaseWidth-1:0]        carr_phase;
+    logic [CodeFracWidth-1:0]         code_step;
+    logic [CodeFracWidth-1:0]         code_frac;
+    logic [CodeChipWidth-1:0]         code_chip;
+    logic [CodeChipWidth-1:0]         secondary_index;
+    block_num_t                       start_block;
+  } chan_cfg_t;
+
+  typedef enum logic [1:0] {
+    CommitStart  = 2'd0,
+    CommitUpdate = 2'd1,
+    CommitStop   = 2'd2
+  } commit_action_e;
+
+  typedef struct packed {
+    channel_t       channel;
+    commit_action_e action;
+    chan_cfg_t      cfg;
+  } chan_commit_t;
+
+  // host NCO command, applied at index or rejected
+  typedef struct packed {
+    channel_t                         channel;
+    logic [TagWidth-1:0]              tag;
+    sample_index_t                    index;
+    logic                             set_carr_step;
+    logic signed [CarrPhaseWidth-1:0] carr_step;
+    logic                             set_code_step;
+    logic [CodeFracWidth-1:0]         code_step;
+    logic signed [CarrPhaseWidth-1:0] carr_adjust;    // 2^-32 cycle
+    logic signed [CodeAdjWidth-1:0]   code_adjust;    // 2^-48 chip
+    logic                             set_mode;
+    chan_mode_e                       mode;
+  } nco_cmd_t;
+
+  typedef enum logic [2:0] {
+    CmdApplied          = 3'd0,
+    CmdLate             = 3'd1,
+    CmdNotAfterPrevious = 3'd2,
+    CmdAdjustRange      = 3'd3,
+    CmdBadChannel       = 3'd4,
+    CmdStopped          = 3'd5,
+    CmdFlushed          = 3'd6
+  } cmd_status_e;
+
+  typedef struct packed {
+    logic [TagWidth-1:0] tag;
+    channel_t            channel;
+    cmd_status_e         status;
+    sample_index_t       index;    // sample at which it took effect, or the one it named
+  } cmd_status_t;
+
+  // local loop correction written back to a context
+  typedef struct packed {
+    channel_t                         channel;
+    channel_gen_t                     generation;
+    logic signed [CarrPhaseWidth-1:0] carr_correction;  // 2^-32 cycle per sample
+    logic signed [CodeFracWidth-1:0]  code_correction;  // 2^-48 chip per sample
+  } loop_update_t;
+
+  // ==========================================================================
+  // DUMPS AND EPOCH LATCHES
+  // ==========================================================================
+
+  typedef logic signed [AccWidth-1:0] acc_t;
+
+  typedef struct packed {
+    acc_t q;
+    acc_t i;
+  } acc_pair_t;
+
+  typedef acc_pair_t [Taps-1:0] acc_set_t;
+
+  typedef struct packed {
+    logic      valid;     // no damaged sample in the integration
+    logic      gap;
+    logic      overflow;
+    logic      overrun;
+    logic      blanked;
+    band_gen_t band_gen;
+  } dump_flags_t;
+
+  typedef struct packed {
+    channel_t                  channel;
+    channel_gen_t              generation;
+    chan_mode_e                mode;
+    sample_index_t             index;       // first sample of the next integration
+    logic [CodeEpochWidth-1:0] code_epoch;  // epoch count at that sample
+    logic [DumpCountWidth-1:0] dump_count;
+    dump_flags_t               flags;
+    acc_set_t                  acc;
+  } dump_t;
+
+  typedef enum logic [1:0] {
+    LatchPresent    = 2'd0,
+    LatchDisabled   = 2'd1,
+    LatchStopped    = 2'd2,
+    LatchNotStarted = 2'd3
+  } latch_kind_e;
+
+  typedef struct packed {
+    channel_t                         channel;
+    latch_kind_e                      kind;
+    logic [31:0]                      epoch;       // epoch number
+    sample_index_t                    index;       // epoch sample of the channel's band
+    logic [CodeFracWidth-1:0]         code_frac;
+    logic [CodeChipWidth-1:0]         code_chip;
+    logic [CodeEpochWidth-1:0]        code_epoch;
+    logic [CarrPhaseWidth-1:0]        carr_phase;
+    logic signed [CarrWholeWidth-1:0] carr_whole;
+    logic [DumpCountWidth-1:0]        dump_count;
+    dump_flags_t                      flags;
+  } epoch_latch_t;
+
+  // ==========================================================================
+  // HOST RECORDS
+  // ==========================================================================
+
+  typedef enum logic [7:0] {
+    RecDump    = 8'h01,
+    RecEpoch   = 8'h02,
+    RecLatch   = 8'h03,
+    RecEvent   = 8'h04,
+    RecAcq     = 8'h05,
+    RecAcqBins = 8'h06,
+    RecBits    = 8'h07
+  } rec_type_e;
+
+  typedef enum logic [1:0] {
+    RingDump        = 2'd0,
+    RingMeasurement = 2'd1,
+    RingAcquisition = 2'd2,
+    RingBits        = 2'd3
+  } ring_id_e;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    band_gen_t   band_gen;
+    logic        band;
+    logic [1:0]  spare;
+    logic        blanked;
+    logic        overrun;
+    logic        overflow;
+    logic        gap;
+    logic        valid;
+  } rec_flags_t;
+
+  // first beat of every record
+  typedef struct packed {
+    sample_index_t index;
+    rec_flags_t    flags;
+    logic [15:0]   seq_num;
+    logic [7:0]    source;   // channel, job or event input
+    rec_type_e     kind;
+  } rec_header_t;
+
+  typedef logic [AxiDataWidth-1:0] beat_t;
+  typedef beat_t [RecordBeats-1:0] record_t;  // beat 0 is the header
+
+  // ==========================================================================
+  // BUSES
+  // ==========================================================================
+
+  localparam int unsigned AxilAddrWidth = 32;
+  localparam int unsigned AxilDataWidth = 32;
+  localparam int unsigned AxiAddrWidth = 64;
+  localparam int unsigned AxiIdWidth = 4;
+
+  typedef enum logic [1:0] {
+    RespOkay   = 2'b00,
+    RespExokay = 2'b01,
+    RespSlverr = 2'b10,
+    RespDecerr = 2'b11
+  } axi_resp_e;
+
+  typedef struct packed {
+    logic [AxilAddrWidth-1:0]   aw_addr;
+    logic [2:0]                 aw_prot;
+    logic                       aw_valid;
+    logic [AxilDataWidth-1:0]   w_data;
+    logic [AxilDataWidth/8-1:0] w_strb;
+    logic                       w_valid;
+    logic                       b_ready;
+    logic [AxilAddrWidth-1:0]   ar_addr;
+    logic [2:0]                 ar_prot;
+    logic                       ar_valid;
+    logic                       r_ready;
+  } axil_req_t;
+
+  typedef struct packed {
+    logic                     aw_ready;
+    logic                     w_ready;
+    axi_resp_e                b_resp;
+    logic                     b_valid;
+    logic                     ar_ready;
+    logic [AxilDataWidth-1:0] r_data;
+    axi_resp_e                r_resp;
+    logic                     r_valid;
+  } axil_rsp_t;
+
+  // write-only AXI4 master, read channels not present
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]     aw_id;
+    logic [AxiAddrWidth-1:0]   aw_addr;
+    logic [7:0]                aw_len;
+    logic [2:0]                aw_size;
+    logic [1:0]                aw_burst;
+    logic [3:0]                aw_cache;
+    logic [2:0]                aw_prot;
+    logic                      aw_valid;
+    logic [AxiDataWidth-1:0]   w_data;
+    logic [AxiDataWidth/8-1:0] w_strb;
+    logic                      w_last;
+    logic                      w_valid;
+    logic                      b_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic                  aw_ready;
+    logic                  w_ready;
+    logic [AxiIdWidth-1:0] b_id;
+    axi_resp_e             b_resp;
+    logic                  b_valid;
+  } axi_rsp_t;
+
+  // ==========================================================================
+  // LANE
+  // ==========================================================================
+
+  // ==========================================================================
+  // FRONT END
+  // ==========================================================================
+
+  // ==========================================================================
+  // LOOP, TIME AND DMA
+  // ==========================================================================
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
