@@ -203,6 +203,33 @@ package nen_pkg;
     logic [SubcarrierSlots-1:0]  subcarrier;
   } code_cfg_t;
 
+  localparam int unsigned WindowChips = 192;  // chip window carried by a context
+  localparam int unsigned WindowCountWidth = $clog2(WindowChips + 1);
+  localparam int unsigned WindowBehind = 6;  // chips kept behind the prompt chip
+
+  // generator state at the leading edge of a chip window
+  typedef struct packed {
+    logic [LfsrWidth-1:0]     g1_state;
+    logic [LfsrWidth-1:0]     g2_state;
+    logic [CodeChipWidth-1:0] g1_count;         // shifts since the last g1 restart
+    logic [CodeChipWidth-1:0] g2_count;
+    logic [CodeChipWidth-1:0] chip;             // chip of the next chip to generate
+    logic [CodeChipWidth-1:0] secondary_index;  // secondary chip of its period
+  } code_gen_state_t;
+
+  // produce count chips from state, chip j in bit j
+  typedef struct packed {
+    code_cfg_t                   cfg;
+    code_gen_state_t             state;
+    logic [WindowCountWidth-1:0] count;
+  } code_fill_req_t;
+
+  typedef struct packed {
+    logic [WindowChips-1:0]      chips;
+    logic [WindowCountWidth-1:0] count;
+    code_gen_state_t             state;  // after the last chip produced
+  } code_fill_rsp_t;
+
   // staged by the host, applied by a commit
   typedef struct packed {
     code_cfg_t                        code;
@@ -439,6 +466,48 @@ package nen_pkg;
   // ==========================================================================
   // LANE
   // ==========================================================================
+
+  localparam int unsigned ContextWidth = 4;  // context within a lane
+  localparam int unsigned LaneWidth = 3;  // lane within the block
+
+  typedef logic [ContextWidth-1:0] context_t;
+
+  // scheduler to lane: run one pass of a context
+  typedef struct packed {
+    context_t      ctx;
+    block_num_t    block;
+    block_offset_t offset;  // first sample of the pass
+    logic          resume;  // continues after a dump
+  } pass_dispatch_t;
+
+  // lane to scheduler: a pass was written back
+  typedef struct packed {
+    context_t      ctx;
+    block_num_t    block;        // cursor, next sample to process
+    block_offset_t offset;
+    logic          wait_update;  // stopped at a dump, waits for its loop update
+    logic          stopped;      // channel stopped (overrun or time lost)
+  } pass_done_t;
+
+  typedef enum logic [1:0] {
+    CtxStart   = 2'd0,  // enabled, cursor at the start block
+    CtxStop    = 2'd1,
+    CtxUpdated = 2'd2   // loop update written, wait over
+  } ctx_event_kind_e;
+
+  // lane to scheduler: context state changes outside a pass
+  typedef struct packed {
+    context_t        ctx;
+    ctx_event_kind_e kind;
+    block_num_t      block;  // start block for CtxStart
+  } ctx_event_t;
+
+  // shared memory-code RAM port, one 64-bit word per grant
+  typedef struct packed {
+    logic                        write;
+    logic [CodeRamAddrWidth-1:0] addr;
+    logic [63:0]                 wdata;
+  } code_ram_req_t;
 
   // ==========================================================================
   // FRONT END
