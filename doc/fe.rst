@@ -1,0 +1,414 @@
+Front end
+=========
+
+Each band has one ``nen_fe``. The sample domain registers the RF input, tags every sample clock edge with a 64-bit
+index and writes the entry into an 8-entry asynchronous FIFO. The core side pops the FIFO, restores every index in
+order, runs the sample through DC removal, pulse blanking, two adaptive notch filters and the requantizer, counts AGC
+histograms, and hands exactly one ring sample per index to ``nen_smem``. All arithmetic is integer and is defined below
+bit for bit, so that the C reference model reproduces every ring sample.
+
+Sample domain
+-------------
+
+Only three things run on ``sample_clk_i``:
+
+* the input register, which captures ``rf_valid_i``, ``rf_i_i`` and ``rf_q_i`` on every rising edge,
+* the sample counter, 64 bits, which advances on every rising edge whether or not the sample is valid,
+* the FIFO write of the entry ``{index, valid, Q, I}`` (``fifo_entry_t``, 73 bits).
+
+The sample captured on the first rising edge after ``sample_rst_ni`` is released has index 0, the next one index 1,
+and so on. An entry is written on the edge after its capture. If the FIFO is full, or either side of the FIFO is in
+reset, the entry is dropped and the 32-bit drop counter advances. The drop counter is Gray coded, synchronized into
+the core and reported as ``status.dropped``. It restarts at zero with a band reset and wraps.
+
+Core side
+---------
+
+Sequencer
+~~~~~~~~~
+
+The sequencer pops at most one entry every four core cycles and compares its index ``n`` with the index ``p`` of the
+previous entry it popped. Let ``d = n - p - 1`` modulo 2^64, the number of missing indices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What the core emits
+   * - first entry after a reset, or ``d > 8192``
+     - restart: ring flush, then overflow samples for indices ``512 * floor(n / 512)`` to ``n - 1``, then index ``n``
+   * - ``d = 0``
+     - index ``n``
+   * - ``1 <= d <= 8192``
+     - overflow samples for indices ``p + 1`` to ``n - 1``, then index ``n``
+
+An overflow sample is a zero sample with the overflow flag. The value 8,192 is the size of the ring (16 blocks of 512
+samples). A larger jump can only follow a stall of the core, and filling it would only overrun the whole ring, so the
+core restarts at the new index instead, with the ring flushed so that no block is left half written. An index that
+goes backwards (only possible through a fault) is a large jump, because ``d`` wraps. A restart other than the first
+after a reset increments ``status.restarts``.
+
+Overflow samples do not pass the arithmetic below and leave its state untouched. Before it emits them the core waits
+until every sample already in the pipeline has left it, then emits one overflow sample per core cycle. A fill of
+``d`` indices therefore takes about ``d + 20`` cycles, during which about ``d / 8`` new samples arrive. A short fill
+fits in the FIFO, and a long one can cause a further overflow about eight times shorter, handled the same way.
+
+An entry with valid low is a gap. It passes the pipeline as a token, reaches the ring as a zero sample with the gap
+flag and changes no arithmetic state.
+
+Output
+~~~~~~
+
+``out_o`` is an ``fe_sample_t`` with ``out_valid_o``. Indices are consecutive from the start of a restart, one per
+valid cycle, at most one per core cycle. Every index carries exactly one of the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - ``sample``
+     - ``gap``
+     - ``overflow``
+     - ``blanked``
+   * - valid entry, not blanked
+     - requantizer output
+     - 0
+     - 0
+     - 0
+   * - valid entry, blanked
+     - 0
+     - 0
+     - 0
+     - 1
+   * - entry with valid low
+     - 0
+     - 1
+     - 0
+     - 0
+   * - missing index
+     - 0
+     - 0
+     - 1
+     - 0
+
+Arithmetic
+----------
+
+Notation
+~~~~~~~~
+
+All quantities are signed integers unless marked unsigned. ``a >> k`` is an arithmetic shift right, that is
+``floor(a / 2^k)``. ``sat(a, w)`` clamps ``a`` to ``[-2^(w-1), 2^(w-1) - 1]``. Intermediate results are exact (64-bit
+arithmetic in C never overflows on any path below). Values written ``Q4`` are in units of 1/16 of an input step.
+
+Only valid entries that reach a stage are processed by it, in index order. A processed sample of a stage is one that
+changes its state. The state of every stage is zero after a core reset and after a band reset.
+
+DC removal
+~~~~~~~~~~
+
+One leaky mean per rail, ``m`` (32 bits, units of 2^-24 input step). For each valid entry, with ``x`` the 4-bit input
+of the rail:
+
+.. code-block:: none
+
+   if dc_enable:
+       y = 16 * x - (m >> 20)                     # Q4
+       m = m + ((x * 2^24 - m) >> dc_shift)
+   else:
+       y = 16 * x
+       m = 0
+
+``m`` stays within ``[-2^27, 7 * 2^24]``, so ``y`` stays within ``[-240, 240]``. Both ``y`` and the new ``m`` use the
+old ``m``. The time constant is ``2^dc_shift`` samples.
+
+Pulse blanking
+~~~~~~~~~~~~~~
+
+A hold counter ``h`` (16 bits, unsigned) is kept per band. For each valid entry:
+
+.. code-block:: none
+
+   over = blank_enable and (abs(y_i) + abs(y_q) > blank_threshold)
+   blanked = over or h != 0
+   if over:      h = blank_hold
+   elif h != 0:  h = h - 1
+   if blanked:   y_i = 0, y_q = 0
+
+A pulse therefore blanks every sample over the threshold and the ``blank_hold`` valid samples after the last one.
+Blanked samples are counted per block in the ring and in ``status.blanked``. A blanked sample is not processed by the
+notches or the requantizer and reaches the ring as zero. It does update the DC mean and the histograms, which see the
+input before blanking.
+
+Notch filters
+~~~~~~~~~~~~~
+
+Two identical adaptive complex notches run in cascade, notch 0 first. Each is a pole-zero notch
+``(1 - z w^-1) / (1 - k z w^-1)`` in the delay operator ``w^-1``, with the pole radius ``k = 1 - 2^-pole_shift`` and
+the zero ``z`` adapted by a delayed LMS step that minimizes the output power. All values are complex pairs of
+integers, the multiply is the usual complex product, and ``conj`` negates the imaginary part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width per rail
+     - Meaning
+   * - ``W``
+     - 32
+     - weight, units of 2^-30, so the zero is ``z = W >> 16`` in Q14 (range [-2, 2))
+   * - ``F1``
+     - 16
+     - filter state of the previous processed sample, Q4
+   * - ``GY``, ``GX``
+     - 16 each
+     - output and ``F1`` of the previous processed sample, kept for the delayed gradient
+   * - ``P``
+     - 34
+     - weight increment waiting to be applied
+
+For each processed sample ``x`` (Q4), in this order, every right-hand side using the values from before the sample:
+
+.. code-block:: none
+
+   z  = W >> 16                                    # per rail
+   p  = (z * F1) >> 14                             # per rail, after the complex product
+   t  = p >> pole_shift                            # per rail
+   y  = sat(x - t, 16)                             # per rail
+   f  = sat(x + p - t, 16)                         # per rail
+   g  = GY * conj(GX)                              # gradient of the previous processed sample
+   W  = sat(W + P, 32)                             # per rail, increment of the sample before that
+   P  = (g * 2^16) >> step_shift                   # per rail
+   GY = y;  GX = F1;  F1 = f
+   output y
+
+``P`` is written here as the exact shifted value. Because ``|W| < 2^31``, any ``P`` outside ``[-2^32, 2^32]`` leads to
+the same saturated ``W`` as its clamp to that range, and the hardware keeps the clamped value. The gradient of a sample
+reaches ``W`` two processed samples later, so the weight used for sample ``n`` has seen gradients up to sample
+``n - 3``. The effective step is ``2^(-6 - step_shift)`` per squared input step. The readable frequency estimate is
+``z`` (``status.notch_z``), and the interference frequency is ``atan2(z_q, z_i) / 2 pi`` times the sample rate.
+
+A notch processes a sample only when it is enabled and the sample is valid and not blanked. Other samples pass
+unchanged. While a notch is disabled its whole state is zero, so enabling it starts from ``z = 0``.
+
+Requantizer
+~~~~~~~~~~~
+
+The output of notch 1, ``y`` (Q4, 16 bits), is scaled by the unsigned gain ``gain`` (8 bits, units of 1/32) and
+rounded half up to 4 bits:
+
+.. code-block:: none
+
+   out = sat((y * gain + 256) >> 9, 4)             # per rail
+
+With every stage disabled and ``gain = 32``, ``out`` equals the input.
+
+AGC histograms
+~~~~~~~~~~~~~~
+
+Two histograms of eight bins, one per rail, count the 4-bit inputs of valid entries by magnitude class, bin ``x`` for
+``x >= 0`` and bin ``-x - 1`` for ``x < 0`` (so bins 0 and 7 hold the inputs {0, -1} and {7, -8}). Each bin is a 24-bit
+counter. A window is ``agc_window`` valid entries. When the entry that completes a window has been counted, all 16
+counts are copied to the readable bank ``status.agc_bins``, ``status.agc_windows`` increments (16 bits, wrapping) and
+the counters restart from zero. With ``agc_window = 0`` the counters are held at zero and nothing is published.
+
+Configuration
+-------------
+
+``cfg_i`` (``fe_cfg_t``) is taken into the pipeline as a whole at a sample boundary. A pulse on ``cfg_commit_i`` makes
+the commit pending. The next entry popped (valid or gap) after the commit carries the current ``cfg_i`` with it, and
+every stage switches to the new settings from that entry on. ``status.cfg_index`` reports the index of that entry, and
+``status.cfg_pending`` is set until it is popped. ``cfg_i`` must be held from the commit until ``cfg_pending`` clears.
+The first entry after a core or band reset adopts ``cfg_i`` in the same way, without a commit. When the entry that
+adopts a new setting arrives, the histogram window restarts with that entry as its first count, and a notch whose
+enable changes starts or stops as described above. Other state carries over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``dc_enable``
+     - 1
+     - DC removal on
+   * - ``dc_shift``
+     - 5
+     - leak shift of the DC mean
+   * - ``blank_enable``
+     - 1
+     - pulse blanking on
+   * - ``blank_threshold``
+     - 16
+     - unsigned, Q4, on ``abs(y_i) + abs(y_q)``
+   * - ``blank_hold``
+     - 16
+     - unsigned, valid samples blanked after the last one over the threshold
+   * - ``notch[j].enable``
+     - 1
+     - notch j on
+   * - ``notch[j].pole_shift``
+     - 3
+     - pole radius ``1 - 2^-pole_shift``, 0 gives a zero-only notch
+   * - ``notch[j].step_shift``
+     - 5
+     - LMS step ``2^(-6 - step_shift)``
+   * - ``gain``
+     - 8
+     - unsigned, units of 1/32
+   * - ``agc_window``
+     - 24
+     - unsigned, valid entries per histogram window, 0 is off
+
+Status
+------
+
+``status_o`` (``fe_status_t``) is held in flops of the core domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``band_gen``
+     - 8
+     - band generation, also on ``band_gen_o``
+   * - ``discontinuity``
+     - 1
+     - sticky, set by a band reset, cleared by ``discontinuity_clear_i`` (set wins)
+   * - ``cfg_pending``, ``cfg_index``
+     - 1, 64
+     - see Configuration
+   * - ``dropped``
+     - 32
+     - entries dropped in the sample domain, since the last band reset
+   * - ``gaps``, ``overflows``, ``blanked``
+     - 32 each
+     - samples emitted with each flag, wrapping
+   * - ``restarts``
+     - 16
+     - restarts after a large jump, wrapping
+   * - ``notch_z[j]``
+     - 2 x 16
+     - zero of notch j, Q14, rail I in the low half
+   * - ``agc_windows``
+     - 16
+     - windows published
+   * - ``agc_bins[r][b]``
+     - 16 x 24
+     - published counts, rail r (0 is I), bin b
+
+Every field except ``band_gen``, ``discontinuity`` and the counters ``gaps``, ``overflows``, ``blanked`` and
+``restarts`` is also cleared by a band reset. All of them are cleared by a core reset.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset asserted alone
+     - What the front end does
+   * - ``sample_rst_ni``
+     - The sample counter and the drop counter restart at zero. The FIFO resets as a whole: both pointers and both
+       synchronizer chains reset, the read side through a reset synchronized into the core, and the write side
+       accepts nothing until the read side has left reset. The core side of the front end is held in reset with the
+       read side, which discards the pipeline and every arithmetic state. From the reset event itself, within four
+       core cycles of the assertion of the band reset and independent of any index, the core raises
+       ``time_lost_o`` and ``ring_flush_o`` for one cycle, increments ``band_gen`` and sets ``discontinuity``. The
+       first entry popped afterwards is a restart. Entries are popped only after the event, so no sample of the new
+       generation can reach the ring before the flush.
+   * - ``rst_ni``
+     - The whole core side resets, including ``band_gen`` (to 0) and the status. The FIFO resets as a whole through
+       its synchronized reset, entries arriving meanwhile are dropped and counted in the sample domain, and the core
+       adopts the first index it pops as a restart. No event is raised.
+
+A band reset that starts during a core reset raises no event, because the core has no history of the band then.
+
+Pipeline
+--------
+
+Every stage accepts a sample every four core cycles, and the sequencer issues at most one every four, so the front
+end keeps up with a sample clock 100 ppm fast (one sample per 7.9992 cycles) with half its capacity spare. Each notch
+shares two 16 x 16 multipliers over its four cycles, and the weight loop closes in four cycles, which is why the
+gradient is delayed. A sample leaves on ``out_o`` 23 cycles after the cycle in which it was popped.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Clock
+     - Meaning
+   * - ``sample_clk_i``
+     - in
+     - 1
+     - own
+     - band sample clock
+   * - ``sample_rst_ni``
+     - in
+     - 1
+     - async
+     - band reset, released synchronously to ``sample_clk_i``
+   * - ``rf_valid_i``
+     - in
+     - 1
+     - sample
+     - sample valid
+   * - ``rf_i_i``, ``rf_q_i``
+     - in
+     - 4 each
+     - sample
+     - two's complement sample
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1 each
+     - core
+     - core clock and reset
+   * - ``cfg_i``
+     - in
+     - ``fe_cfg_t``
+     - core
+     - settings
+   * - ``cfg_commit_i``
+     - in
+     - 1
+     - core
+     - adopt ``cfg_i`` at the next entry
+   * - ``discontinuity_clear_i``
+     - in
+     - 1
+     - core
+     - clear the sticky discontinuity
+   * - ``out_valid_o``, ``out_o``
+     - out
+     - 1, ``fe_sample_t``
+     - core
+     - one ring sample per index, to ``nen_smem``
+   * - ``band_gen_o``
+     - out
+     - 8
+     - core
+     - band generation
+   * - ``ring_flush_o``
+     - out
+     - 1
+     - core
+     - flush the band's ring, on a band reset and on every restart
+   * - ``time_lost_o``
+     - out
+     - 1
+     - core
+     - band reset event, stops the band's channels with a time-lost status
+   * - ``status_o``
+     - out
+     - ``fe_status_t``
+     - core
+     - see Status
+
+``nen_fe`` takes ``CFG`` (``nen_pkg::nen_cfg_t``) as its only parameter and uses ``sample_fifo_depth`` from it.

@@ -1,0 +1,270 @@
+// Front-end gaps, forced overflows, each reset alone in mid-traffic, and an access right after each reset.
+module tb_fe_reset;
+
+  import nen_pkg::*;
+
+  localparam real CoreHalfPs = 1.0e12 / 384.0e6 / 2.0;
+  localparam string GenArgs = "--seed 8 --no-agc --gain 3.0";
+  localparam longint unsigned ForcedIndex = 64'h0000_0000_FFFF_F000 - 64'd1234;
+
+  logic clk = 1'b0;
+  logic clk_run = 1'b1;
+  logic rst_n = 1'b0;
+  logic sample_clk;
+  logic sample_rst_n;
+  logic rf_valid;
+  sample_t rf_sample;
+  fe_cfg_t cfg;
+  logic cfg_commit = 1'b0;
+  logic discontinuity_clear = 1'b0;
+  logic out_valid;
+  fe_sample_t out;
+  band_gen_t band_gen;
+  logic ring_flush;
+  logic time_lost;
+  fe_status_t status;
+
+  // The core clock can be stopped to overflow the FIFO.
+  always #(CoreHalfPs * 1ps) if (clk_run || clk) clk = ~clk;
+
+  nen_rf_driver #(
+      .PPM (-60.0),
+      .SEED(5)
+  ) u_rf (
+      .clk_o   (sample_clk),
+      .rst_no  (sample_rst_n),
+      .valid_o (rf_valid),
+      .sample_o(rf_sample)
+  );
+
+  nen_fe dut (
+      .sample_clk_i         (sample_clk),
+      .sample_rst_ni        (sample_rst_n),
+      .rf_valid_i           (rf_valid),
+      .rf_i_i               (rf_sample.i),
+      .rf_q_i               (rf_sample.q),
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .cfg_commit_i         (cfg_commit),
+      .discontinuity_clear_i(discontinuity_clear),
+      .out_valid_o          (out_valid),
+      .out_o                (out),
+      .band_gen_o           (band_gen),
+      .ring_flush_o         (ring_flush),
+      .time_lost_o          (time_lost),
+      .status_o             (status)
+  );
+
+  fe_monitor u_monitor (
+      .sample_clk_i (sample_clk),
+      .sample_rst_ni(sample_rst_n),
+      .rf_valid_i   (rf_valid),
+      .rf_sample_i  (rf_sample),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .out_valid_i  (out_valid),
+      .out_i        (out),
+      .ring_flush_i (ring_flush)
+  );
+
+  // CHECKS
+  int unsigned checks;
+  longint cycles;
+  int unsigned time_lost_pulses;
+  int unsigned flushes;
+  longint unsigned gaps_before_core_reset;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) $fatal(1, "%s", what);
+  endfunction
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > 64'd3_000_000) $fatal(1, "watchdog");
+    if (rst_n && time_lost) time_lost_pulses++;
+    if (rst_n && ring_flush) flushes++;
+  end
+
+  task automatic samples(longint unsigned count);
+    longint unsigned start;
+    start = u_monitor.edge_index;
+    wait (u_monitor.edge_index >= start + count);
+  endtask
+
+  task automatic core_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // SCENARIOS
+  task automatic short_stall();
+    longint unsigned fills0;
+    logic [FeCountWidth-1:0] dropped0;
+    int unsigned flushes0;
+    fills0   = u_monitor.fills;
+    dropped0 = status.dropped;
+    flushes0 = flushes;
+    clk_run  = 1'b0;
+    samples(300);
+    clk_run = 1'b1;
+    samples(3000);
+    check(u_monitor.fills - fills0 >= 280, $sformatf(
+          "short stall filled %0d", u_monitor.fills - fills0));
+    check(64'(status.dropped - dropped0) == u_monitor.fills - fills0, $sformatf(
+          "short stall dropped %0d, filled %0d", status.dropped - dropped0, u_monitor.fills - fills0
+          ));
+    check(flushes == flushes0 && status.restarts == '0, "short stall restarted");
+    $display("short stall: %0d samples filled as overflow", u_monitor.fills - fills0);
+  endtask
+
+  task automatic long_stall();
+    int unsigned flushes0;
+    flushes0 = flushes;
+    clk_run  = 1'b0;
+    samples(9000);
+    clk_run = 1'b1;
+    samples(3000);
+    check(status.restarts == 16'd1, "long stall restarts");
+    check(flushes == flushes0 + 1, "long stall flushes the ring once");
+    check(time_lost_pulses == 0, "long stall is not a band event");
+    $display("long stall: restart at block %0d", u_monitor.last_index >> 9);
+  endtask
+
+  task automatic band_reset_alone(int unsigned edges_held);
+    band_gen_t gen0;
+    logic [15:0] restarts0;
+    longint unsigned asserted_at;
+    longint unsigned event_delay;
+    int unsigned pulses0;
+    int unsigned flushes0;
+    gen0 = band_gen;
+    restarts0 = status.restarts;
+    pulses0 = time_lost_pulses;
+    flushes0 = flushes;
+    @(negedge sample_clk);
+    u_monitor.expect_silence = 1'b1;
+    asserted_at = cycles;
+    fork
+      u_rf.band_reset(edges_held);
+    join_none
+    wait (time_lost_pulses != pulses0);
+    event_delay = cycles - asserted_at;
+    check(event_delay <= 6, $sformatf("event %0d cycles after the band reset", event_delay));
+    u_monitor.expect_silence = 1'b0;
+    wait (sample_rst_n);
+    samples(2000);
+    check(time_lost_pulses == pulses0 + 1, "one time-lost event");
+    check(band_gen == gen0 + 1'b1 && status.band_gen == band_gen, "band generation incremented");
+    check(status.discontinuity, "discontinuity set");
+    check(status.restarts == restarts0,
+          "the first entry after a band reset is not counted as a jump");
+    check(flushes >= flushes0 + 1, "ring flushed");
+    // the entry captured in the first edge after the reset, and those after it until the write
+    // side opened, were refused and counted, and reach the ring as the leading fill
+    check(u_monitor.first_index >= 1 && u_monitor.first_index < 12, $sformatf(
+          "first index %0d after the band reset", u_monitor.first_index));
+    check(64'(status.dropped) == u_monitor.first_index, $sformatf(
+          "dropped %0d, first index %0d", status.dropped, u_monitor.first_index));
+    $display("band reset of %0d edges: event after %0d cycles, first index %0d", edges_held,
+             event_delay, u_monitor.first_index);
+    @(negedge clk);
+    discontinuity_clear = 1'b1;
+    @(negedge clk);
+    discontinuity_clear = 1'b0;
+    check(!status.discontinuity, "discontinuity cleared");
+  endtask
+
+  task automatic core_reset_alone();
+    longint unsigned last_before;
+    logic [FeCountWidth-1:0] dropped0;
+    longint unsigned missing;
+    longint unsigned dropped_delta;
+    int unsigned pulses0;
+    fe_cfg_t c;
+    pulses0  = time_lost_pulses;
+    dropped0 = status.dropped;
+    @(negedge clk);
+    last_before = u_monitor.last_index;
+    gaps_before_core_reset = u_monitor.gaps;
+    rst_n = 1'b0;
+    core_cycles(200);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // first core cycle after the reset: a commit with a new gain and a clear
+    c = cfg;
+    c.gain = 8'd48;
+    cfg = c;
+    cfg_commit = 1'b1;
+    discontinuity_clear = 1'b1;
+    @(negedge clk);
+    cfg_commit = 1'b0;
+    discontinuity_clear = 1'b0;
+    wait (!status.cfg_pending);
+    u_monitor.set_gain_from(status.cfg_index, 48);
+    check(band_gen == '0 && status.band_gen == '0, "core reset clears the band generation");
+    check(!status.discontinuity && status.restarts == '0, "core reset clears the status");
+    samples(2000);
+    check(time_lost_pulses == pulses0, "core reset is not a band event");
+    // Indices lost across the reset were either dropped in the sample domain or discarded from
+    // the FIFO and the pipeline by the reset. The leading fill of the restart can overflow the
+    // FIFO again, and those drops come back as overflow samples after the first index.
+    missing = u_monitor.first_index - last_before - 1;
+    dropped_delta = 64'(status.dropped - dropped0) - u_monitor.fills_after_first;
+    check(dropped_delta >= 20 && dropped_delta <= missing && missing - dropped_delta <= 16,
+          $sformatf("core reset: %0d indices missing, %0d dropped", missing, dropped_delta));
+    $display(
+        "core reset: %0d indices missing, %0d dropped during it, %0d overflow after the restart",
+        missing, dropped_delta, u_monitor.fills_after_first);
+  endtask
+
+  task automatic counter_near_wrap();
+    int unsigned flushes0;
+    flushes0 = flushes;
+    @(negedge sample_clk);
+    u_monitor.counter_forced(ForcedIndex);
+    // The counter assertion of the capture block sees the forced jump, so it is off for two edges.
+    $assertoff(0, dut.u_capture);
+    force dut.u_capture.counter_q = ForcedIndex;
+    release dut.u_capture.counter_q;
+    repeat (3) @(negedge sample_clk);
+    $asserton(0, dut.u_capture);
+    samples(8000);
+    check(u_monitor.last_index > 64'h1_0000_0000 + 64'd2000, "indices crossed 2^32");
+    check(status.restarts == 16'd1 && flushes == flushes0 + 1, "jump restarts the ring");
+    $display("counter forced to %0h, last index %0h", ForcedIndex, u_monitor.last_index);
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.gain = 8'd32;
+    if (u_rf.use_generator(GenArgs) != 0) $fatal(1, "generator arguments");
+    u_rf.set_gap_permille(8);
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    u_rf.release_reset();
+    samples(3000);
+    check(u_monitor.gaps > 5, "gaps seen");
+
+    short_stall();
+    long_stall();
+    band_reset_alone(3);
+    band_reset_alone(1);
+    core_reset_alone();
+    counter_near_wrap();
+
+    u_rf.stop_clock = 1'b1;
+    core_cycles(200);
+    check(u_monitor.last_index == u_monitor.index_offset + u_monitor.edge_index - 2,
+          "last index delivered");
+    check(status.gaps == FeCountWidth'(u_monitor.gaps - gaps_before_core_reset), "gap counter");
+    $display("monitor: %0d outputs, %0d fills, %0d gaps, %0d checks; checks %0d",
+             u_monitor.outputs, u_monitor.fills, u_monitor.gaps, u_monitor.checks, checks);
+    if (checks == 0 || u_monitor.checks == 0) $fatal(1, "no checks");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// One-read one-write RAM on one clock with read data one cycle after the read.
+module nen_ram_1r1w #(
+    parameter int unsigned WORDS = 64,
+    parameter int unsigned WIDTH = 64,
+    parameter type data_t = logic [WIDTH-1:0],
+    localparam int unsigned AddrWidth = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  we_i,
+    input  logic  [AddrWidth-1:0] waddr_i,
+    input  data_t                 wdata_i,
+    input  logic                  re_i,
+    input  logic  [AddrWidth-1:0] raddr_i,
+    output data_t                 rdata_o   // valid in the cycle after a read only
+);
+
+  localparam int unsigned Bits = $bits(data_t);
+
+  // MACRO TABLE
+  // Footprints include the placement halo, in square micrometres.
+  localparam int unsigned MacroKinds = 3;
+
+  function automatic int unsigned macro_words(int unsigned kind);
+    case (kind)
+      0: return 128;  // fakeregfile_128x64
+      1: return 64;  // fakeregfile_64x64
+      default: return 32;  // fakeregfile_32x46
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_bits(int unsigned kind);
+    case (kind)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_footprint(int unsigned kind);
+    case (kind)
+      0: return 465;
+      1: return 396;
+      default: return 210;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(int unsigned kind);
+    return ((WORDS + macro_words(kind) - 1) / macro_words(kind)) *
+        ((Bits + macro_bits(kind) - 1) / macro_bits(kind));
+  endfunction
+
+  function automatic int unsigned pick_macro();
+    int unsigned best = 0;
+    for (int unsigned kind = 1; kind < MacroKinds; kind++) begin
+      if (tiles(kind) * macro_footprint(kind) < tiles(best) * macro_footprint(best)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef NEN_ASAP7_MACROS
+  localparam int unsigned MacroThresholdBits = 4096;
+  localparam bit UseMacros = (WORDS * Bits > MacroThresholdBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (!UseMacros) begin : g_array
+
+    // BEHAVIORAL ARRAY
+    // A read of the word being written in the same cycle returns the old word.
+    data_t memory_q[WORDS];
+    data_t rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        memory_q[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_q <= memory_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macro
+
+    // MACRO TILING
+    localparam int unsigned Kind = pick_macro();
+    localparam int unsigned TileWords = macro_words(Kind);
+    localparam int unsigned TileBits = macro_bits(Kind);
+    localparam int unsigned TileAddrWidth = $clog2(TileWords);
+    localparam int unsigned Rows = (WORDS + TileWords - 1) / TileWords;
+    localparam int unsigned Columns = (Bits + TileBits - 1) / TileBits;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned WideAddrWidth = TileAddrWidth + RowWidth;
+
+    logic [WideAddrWidth-1:0] wide_waddr;
+    logic [WideAddrWidth-1:0] wide_raddr;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] read_row_q;
+    logic [Columns*TileBits-1:0] wdata_padded;
+    logic [Columns*TileBits-1:0] rdata_rows[Rows];
+
+    assign wide_waddr = WideAddrWidth'(waddr_i);
+    assign wide_raddr = WideAddrWidth'(raddr_i);
+    assign write_row = (Rows > 1) ? wide_waddr[WideAddrWidth-1-:RowWidth] : '0;
+    assign read_row = (Rows > 1) ? wide_raddr[WideAddrWidth-1-:RowWidth] : '0;
+    assign wdata_padded = (Columns * TileBits)'(wdata_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_row_q <= '0;
+      end else if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic write_enable;
+      logic read_enable;
+      assign write_enable = we_i && (write_row == RowWidth'(r));
+      assign read_enable  = re_i && (read_row == RowWidth'(r));
+
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        logic [TileBits-1:0] tile_rdata;
+        assign rdata_rows[r][c*TileBits+:TileBits] = tile_rdata;
+
+        case (Kind)
+          0: begin : g_kind
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (wide_waddr[TileAddrWidth-1:0]),
+                .wdata_in (wdata_padded[c*TileBits+:TileBits]),
+                .wmask_in ('1),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (wide_raddr[TileAddrWidth-1:0]),
+                .rdata_out(tile_rdata)
+            );
+          end
+          1: begin : g_kind
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (wide_waddr[TileAddrWidth-1:0]),
+                .wdata_in (wdata_padded[c*TileBits+:TileBits]),
+                .wmask_in ('1),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (wide_raddr[TileAddrWidth-1:0]),
+                .rdata_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_kind
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk_i),
+                .wen_in   (write_enable),
+                .waddr_in (wide_waddr[TileAddrWidth-1:0]),
+                .wdata_in (wdata_padded[c*TileBits+:TileBits]),
+                .wmask_in ('1),
+                .rclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (wide_raddr[TileAddrWidth-1:0]),
+                .rdata_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+
+    assign rdata_o = data_t'(rdata_rows[read_row_q][Bits-1:0]);
+
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  WriteAddressInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> 32'(waddr_i) < WORDS);
+
+  ReadAddressInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> 32'(raddr_i) < WORDS);
+
+  ControlKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({we_i, re_i}));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,25 @@
+// Simulation model of the fakeram7_2048x39 single-port SRAM macro.
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  logic [38:0] memory_q[2048];
+
+  // Read data is only defined after a read, so writes and idle cycles scramble it.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory_q[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      rd_out <= memory_q[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule

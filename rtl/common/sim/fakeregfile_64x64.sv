@@ -1,0 +1,31 @@
+// Simulation model of the fakeregfile_64x64 one-read one-write register file macro.
+module fakeregfile_64x64 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] memory_q[64];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      memory_q[waddr_in] <= (wdata_in & wmask_in) | (memory_q[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // Read data is only defined after a read, so idle cycles scramble it.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= memory_q[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+
+endmodule
