@@ -1,0 +1,276 @@
+// Testbench of the shared memory-code RAM arbitration, data and reset behaviour.
+module tb_code_ram;
+  timeunit 1ps; timeprecision 1ps;
+
+  import nen_pkg::*;
+
+  localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
+  localparam int Lanes = CFG.bands * CFG.lanes_per_band;
+  localparam int Ports = Lanes + 2;
+  localparam int PortHost = Lanes + 1;
+  localparam int Words = 4096;
+  localparam int FullLoadCycles = 20000;
+  localparam longint WatchdogCycles = 400_000;
+
+  typedef logic [63:0] word_t;
+
+  typedef struct packed {
+    longint due;
+    word_t  data;
+    logic   known;  // the word was written since time zero
+  } read_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int unsigned checks = 0;
+
+  always #1302 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  logic          [Ports-1:0] req_valid;
+  logic          [Ports-1:0] req_ready;
+  code_ram_req_t [Ports-1:0] req;
+  code_ram_rsp_t [Ports-1:0] rsp;
+
+  nen_code_ram #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i      (req),
+      .rsp_o      (rsp)
+  );
+
+  // PORT DRIVERS
+  // Mode 0 idle, 1 random reads at pct, 2 reads on every cycle, 3 host load of the whole RAM.
+  word_t model[Words];
+  bit written[Words];
+  read_t expect_read[Ports][$];
+  int mode[Ports];
+  int pct[Ports];
+  int grants[Ports];
+  int waited[Ports];
+  int max_waited[Ports];
+  longint last_grant[Ports];
+  int load_next = 0;
+  bit request_in_reset = 0;
+  bit full_load = 0;
+  int full_load_idle = 0;  // cycles without a grant while every port requested
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        req_valid[p] <= request_in_reset;
+        req[p] <= '0;
+        req[p].addr <= CodeRamAddrWidth'($urandom);
+        expect_read[p].delete();
+        waited[p] = 0;
+      end else begin
+        if (req_valid[p] && req_ready[p]) begin
+          if (full_load && last_grant[p] != 0 && cycle - last_grant[p] != Ports) begin
+            $fatal(1, "port %0d: granted %0d cycles after its previous grant under full load", p,
+                   cycle - last_grant[p]);
+          end
+          last_grant[p] = cycle;
+          grants[p]++;
+          waited[p] = 0;
+          if (req[p].write) begin
+            model[req[p].addr]   = req[p].wdata;
+            written[req[p].addr] = 1;
+          end else begin
+            read_t r;
+            r.due   = cycle + CodeRamReadLatency;
+            r.data  = model[req[p].addr];
+            r.known = written[req[p].addr];
+            expect_read[p].push_back(r);
+          end
+        end else if (req_valid[p] && !first_cycle) begin
+          waited[p]++;
+          if (waited[p] > max_waited[p]) max_waited[p] = waited[p];
+          if (waited[p] >= Ports) $fatal(1, "port %0d waited %0d cycles", p, waited[p]);
+        end
+
+        if (rsp[p].valid) begin
+          read_t r;
+          if (expect_read[p].size() == 0) $fatal(1, "port %0d: read data without a read", p);
+          r = expect_read[p].pop_front();
+          if (r.due != cycle)
+            $fatal(1, "port %0d: read data at cycle %0d, due %0d", p, cycle, r.due);
+          if (r.known && rsp[p].rdata !== r.data)
+            $fatal(1, "port %0d: read %h, expected %h", p, rsp[p].rdata, r.data);
+          checks++;
+        end
+        if (expect_read[p].size() != 0 && expect_read[p][0].due < cycle)
+          $fatal(1, "port %0d: data missing", p);
+
+        if (!req_valid[p] || req_ready[p]) begin
+          automatic code_ram_req_t next = '0;
+          automatic bit go = 0;
+          case (mode[p])
+            1: begin
+              go = $urandom_range(0, 99) < pct[p];
+              next.addr = CodeRamAddrWidth'($urandom);
+              if (p == PortHost && $urandom_range(0, 3) == 0) begin
+                next.write = 1'b1;
+                next.wdata = {$urandom, $urandom};
+              end
+            end
+            2: begin
+              go = 1;
+              next.addr = CodeRamAddrWidth'($urandom);
+            end
+            3: begin
+              go = load_next < Words;
+              next.write = 1'b1;
+              next.addr = CodeRamAddrWidth'(load_next);
+              next.wdata = {$urandom, $urandom};
+              if (go) load_next++;
+            end
+            default: go = 0;
+          endcase
+          req_valid[p] <= go;
+          req[p] <= next;
+        end
+      end
+    end
+  end
+
+  // Every cycle under full load must carry a grant.
+  always @(posedge clk) begin
+    if (rst_n && full_load) begin
+      if (req_ready == '0) full_load_idle++;
+      if (!$onehot0(req_ready)) $fatal(1, "more than one grant in a cycle");
+      checks++;
+    end
+    if ((!rst_n || first_cycle) && cycle > 1 && req_ready != '0)
+      $fatal(1, "grant in reset or just after it");
+  end
+
+  // FAIRNESS
+  // A port that requests is granted within one turn of every other port. The first cycle after a reset grants
+  // nothing and is not counted.
+  logic first_cycle = 1'b0;
+
+  always @(posedge clk) first_cycle <= !rst_n;
+
+  for (genvar p = 0; p < Ports; p++) begin : g_fair
+    Served :
+    assert property (@(posedge clk) disable iff (!rst_n || first_cycle)
+        req_valid[p] |-> ##[0:Ports-1] req_ready[p]);
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic set_modes(int m, int percent);
+    for (int p = 0; p < Ports; p++) begin
+      mode[p] = m;
+      pct[p]  = percent;
+    end
+  endtask
+
+  task automatic drain();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int p = 0; p < Ports; p++) if (req_valid[p] || expect_read[p].size() != 0) busy = 1;
+    end while (busy);
+  endtask
+
+  task automatic reset_pulse(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    foreach (written[a]) written[a] = 0;
+    for (int p = 0; p < Ports; p++) begin
+      mode[p] = 0;
+      pct[p] = 0;
+      grants[p] = 0;
+      max_waited[p] = 0;
+      last_grant[p] = 0;
+    end
+
+    wait_cycles(3);
+    rst_n = 1'b1;
+
+    // Host load while every reader requests at random
+    set_modes(1, 50);
+    mode[PortHost] = 3;
+    while (load_next < Words) @(posedge clk);
+    set_modes(0, 0);
+    drain();
+
+    // Every port requesting on every cycle
+    for (int p = 0; p < Ports; p++) begin
+      grants[p] = 0;
+      last_grant[p] = 0;
+    end
+    set_modes(2, 100);
+    wait_cycles(Ports);
+    full_load = 1;
+    wait_cycles(FullLoadCycles);
+    full_load = 0;
+    set_modes(0, 0);
+    drain();
+    for (int p = 0; p < Ports; p++) begin
+      if (grants[p] < (FullLoadCycles / Ports) - 1)
+        $fatal(1, "port %0d granted only %0d times", p, grants[p]);
+      checks++;
+    end
+    if (full_load_idle != 0)
+      $fatal(1, "%0d cycles without a grant under full load", full_load_idle);
+    $display("full load: %0d grants per port over %0d cycles", grants[0], FullLoadCycles + Ports);
+
+    // Random traffic with host writes and read-back
+    for (int round = 0; round < 8; round++) begin
+      for (int p = 0; p < Ports; p++) begin
+        mode[p] = 1;
+        pct[p]  = $urandom_range(5, 100);
+      end
+      wait_cycles(3000);
+    end
+
+    // Reset in mid-traffic, requests held through it, then traffic again
+    reset_pulse(4);
+    set_modes(0, 0);
+    request_in_reset = 1;
+    reset_pulse(4);
+    request_in_reset = 0;
+    for (int p = 0; p < Ports; p++) grants[p] = 0;
+    wait_cycles(Ports + 2);
+    for (int p = 0; p < Ports; p++) begin
+      if (grants[p] != 1)
+        $fatal(1, "port %0d: request held through reset granted %0d times", p, grants[p]);
+      checks++;
+    end
+    drain();
+    set_modes(1, 60);
+    wait_cycles(5000);
+    set_modes(0, 0);
+    drain();
+
+    for (int p = 0; p < Ports; p++) $display("port %0d: longest wait %0d cycles", p, max_waited[p]);
+    if (checks == 0) $fatal(1, "no checks ran");
+    $display("%0d checks", checks);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
