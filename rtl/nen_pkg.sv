@@ -244,6 +244,7 @@ package nen_pkg;
     logic [CodeChipWidth-1:0]         code_chip;
     logic [CodeChipWidth-1:0]         secondary_index;
     block_num_t                       start_block;
+    code_gen_state_t                  code_state;        // generator at chip K - WindowBehind
   } chan_cfg_t;
 
   typedef enum logic [1:0] {
@@ -502,6 +503,139 @@ package nen_pkg;
     block_num_t      block;  // start block for CtxStart
   } ctx_event_t;
 
+  // next measurement epoch of the lane's band
+  typedef struct packed {
+    logic [31:0]   number;
+    sample_index_t index;
+  } lane_epoch_t;
+
+  // context RAM words of one context
+  localparam int unsigned LaneWordWidth = 4;
+  localparam logic [LaneWordWidth-1:0] LaneWordCode = 4'd0;  // code configuration
+  localparam logic [LaneWordWidth-1:0] LaneWordSetup = 4'd1;  // periods and tap offsets
+  localparam logic [LaneWordWidth-1:0] LaneWordCarrier = 4'd2;  // mode, carrier and code phase
+  localparam logic [LaneWordWidth-1:0] LaneWordSteps = 4'd3;  // code steps, dump state, window position
+  localparam logic [LaneWordWidth-1:0] LaneWordWindow = 4'd4;
+  localparam logic [LaneWordWidth-1:0] LaneWordAccLow = 4'd5;
+  localparam logic [LaneWordWidth-1:0] LaneWordAccHigh = 4'd6;  // with the generator state
+  localparam logic [LaneWordWidth-1:0] LaneWordUpdate = 4'd7;  // loop update
+  localparam logic [LaneWordWidth-1:0] LaneWordSlot0 = 4'd8;  // shadow command slots
+  localparam logic [LaneWordWidth-1:0] LaneWordSlot1 = 4'd9;
+  localparam int unsigned LaneContextWords = 10;
+
+  localparam int unsigned WindowPointerWidth = 8;
+  localparam int unsigned WindowTarget = 144;  // chips held after a top-up
+  localparam int unsigned WindowLowest = 4;  // lowest prompt pointer after a command
+
+  // dynamic state of a context between passes
+  typedef struct packed {
+    chan_mode_e                       mode;
+    logic [CarrPhaseWidth-1:0]        carr_phase;
+    logic signed [CarrWholeWidth-1:0] carr_whole;
+    logic signed [CarrPhaseWidth-1:0] carr_base;
+    logic signed [CarrPhaseWidth-1:0] carr_corr;
+    logic [CodeFracWidth-1:0]         code_frac;
+    logic [CodeChipWidth-1:0]         code_chip;
+    logic [CodeEpochWidth-1:0]        code_epoch;
+    logic [CodeFracWidth-1:0]         code_base;
+    logic signed [CodeFracWidth-1:0]  code_corr;
+    logic [CodeEpochWidth-1:0]        dump_epoch;
+    logic [DumpCountWidth-1:0]        dump_count;
+    block_flags_t                     flags;       // OR of the blocks in the integration
+    logic [WindowPointerWidth-1:0]    pointer;     // window position of the prompt chip
+    logic [WindowCountWidth-1:0]      count;       // chips held in the window
+    logic [WindowChips-1:0]           window;
+    code_gen_state_t                  code_state;  // generator after the last chip held
+    acc_set_t                         acc;
+  } lane_state_t;
+
+  // outcome of a command, carrying its tag, channel and index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cmd_status_t lane_status(nco_cmd_t cmd, cmd_status_e status);
+    cmd_status_t result;
+    result.tag = cmd.tag;
+    result.channel = cmd.channel;
+    result.status = status;
+    result.index = cmd.index;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // loaded context, handed to the datapath
+  typedef struct packed {
+    context_t                          ctx;
+    channel_gen_t                      generation;
+    block_num_t                        block;
+    block_offset_t                     offset;
+    logic                              resume;
+    code_cfg_t                         code;
+    tap_offset_t [Taps-1:0]            tap_offset;
+    logic [IntPeriodsWidth-1:0]        periods;
+    lane_state_t                       state;
+    nco_cmd_t [1:0]                    cmd;
+    logic [1:0]                        cmd_valid;     // falls in this pass
+    logic                              epoch_valid;   // falls in this pass
+    block_offset_t                     epoch_offset;
+    logic [31:0]                       epoch_number;
+  } lane_pass_t;
+
+  // one or two samples from the sequencer, or a command's chip move
+  typedef struct packed {
+    logic                             move;           // chip move only, no samples
+    block_offset_t                    offset;         // first sample
+    logic                             two;
+    logic                             resume_first;   // skip the dump check of the first sample
+    logic [CarrPhaseWidth-1:0]        phase_a;
+    logic [CarrPhaseWidth-1:0]        phase_b;
+    logic signed [1:0]                wrap_ab;        // whole cycles from a to b
+    logic signed [1:0]                wrap_total;     // whole cycles over the slot
+    logic [CodeFracWidth-1:0]         frac_a;
+    logic [CodeFracWidth-1:0]         frac_b;
+    logic                             carry_ab;       // chip from a to b
+    logic                             carry_total;    // chip over the slot
+    logic [CarrPhaseWidth-1:0]        next_phase;
+    logic [CodeFracWidth-1:0]         next_frac;
+    sample_t                          sample_a;
+    sample_t                          sample_b;
+    block_flags_t                     flags;
+    logic                             epoch_a;
+    logic                             epoch_b;
+    logic signed [2:0]                chip_move;      // -2 to +2
+    logic signed [1:0]                whole_move;
+    chan_mode_e                       mode;
+  } lane_slot_t;
+
+  // samples with the state the taps need
+  typedef struct packed {
+    logic                          valid_a;
+    logic                          valid_b;
+    sample_t                       sample_a;
+    sample_t                       sample_b;
+    logic [5:0]                    phase_a;  // carrier table index
+    logic [5:0]                    phase_b;
+    logic [5:0]                    frac_a;   // 1/64 chip
+    logic [5:0]                    frac_b;
+    logic [WindowPointerWidth-1:0] pointer_a;
+    logic [WindowPointerWidth-1:0] pointer_b;
+    logic                          dump_a;
+    logic                          dump_b;
+    dump_t                         dump;     // accumulators filled in later
+  } lane_tap_slot_t;
+
+  // datapath state at the end of a pass
+  typedef struct packed {
+    context_t      ctx;
+    block_num_t    block;        // cursor
+    block_offset_t offset;
+    logic          wait_update;  // stopped at a scalar or hybrid dump
+    logic          overrun;      // read an overrun block
+    logic          latched;
+    logic [1:0]    cmd_applied;
+    logic [1:0]    cmd_rejected;
+    code_cfg_t     code;
+    lane_state_t   state;
+  } lane_final_t;
+
   // shared memory-code RAM port, one 64-bit word per grant
   typedef struct packed {
     logic                        write;
@@ -509,13 +643,269 @@ package nen_pkg;
     logic [63:0]                 wdata;
   } code_ram_req_t;
 
+  localparam int unsigned CodeRamReadLatency = 3;  // cycles from a read grant to its data
+
+  // read data, CodeRamReadLatency cycles after the grant of a read
+  typedef struct packed {
+    logic        valid;
+    logic [63:0] rdata;
+  } code_ram_rsp_t;
+
+  // GPS L1 C/A PRN 1 (G1 = 1 + x^3 + x^10), the reset value of a channel's code configuration
+  localparam code_cfg_t CodeCfgGpsCa = '{
+      source: CodeLfsr,
+      g1_feedback: 14'h0204,
+      g1_output: 14'h0200,
+      g1_init: 14'h03FF,
+      g1_restart: 16'd0,
+      g2_feedback: 14'h03A6,
+      g2_output: 14'h0022,
+      g2_init: 14'h03FF,
+      g2_restart: 16'd0,
+      length: 16'd1023,
+      memory_base: 12'd0,
+      secondary_base: 12'd0,
+      secondary_length: 16'd0,
+      subcarrier: 16'h0000
+  };
+
   // ==========================================================================
   // FRONT END
   // ==========================================================================
 
+  localparam int unsigned FeDataWidth = 16;  // Q4 samples between the front-end stages
+  localparam int unsigned FeWeightWidth = 32;  // notch weight, 2^-30
+  localparam int unsigned FeZeroWidth = 16;  // notch zero, Q14
+  localparam int unsigned FeDcShiftWidth = 5;
+  localparam int unsigned FeBlankWidth = 16;
+  localparam int unsigned FePoleShiftWidth = 3;
+  localparam int unsigned FeStepShiftWidth = 5;
+  localparam int unsigned FeGainWidth = 8;  // 1/32
+  localparam int unsigned AgcCountWidth = 24;
+  localparam int unsigned AgcBins = 8;
+  localparam int unsigned FeNotches = 2;
+  localparam int unsigned FeCountWidth = 32;
+  localparam int unsigned RingSamples = 8192;  // largest index jump that is filled
+
+  typedef logic [AgcCountWidth-1:0] agc_count_t;
+
+  typedef struct packed {
+    logic                        enable;
+    logic [FePoleShiftWidth-1:0] pole_shift;
+    logic [FeStepShiftWidth-1:0] step_shift;
+  } notch_cfg_t;
+
+  typedef struct packed {
+    logic                       dc_enable;
+    logic [FeDcShiftWidth-1:0]  dc_shift;
+    logic                       blank_enable;
+    logic [FeBlankWidth-1:0]    blank_threshold;  // Q4, on |I| + |Q|
+    logic [FeBlankWidth-1:0]    blank_hold;       // samples after the last one over
+    notch_cfg_t [FeNotches-1:0] notch;
+    logic [FeGainWidth-1:0]     gain;
+    logic [AgcCountWidth-1:0]   agc_window;       // 0 is off
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic signed [FeZeroWidth-1:0] q;
+    logic signed [FeZeroWidth-1:0] i;
+  } notch_zero_t;
+
+  // one popped entry between the front-end stages
+  typedef struct packed {
+    logic                          rf_valid;  // low is a gap
+    logic                          blanked;
+    logic                          cfg_load;  // first entry with the staged settings
+    logic signed [FeDataWidth-1:0] q;
+    logic signed [FeDataWidth-1:0] i;
+  } fe_token_t;
+
+  typedef struct packed {
+    band_gen_t                     band_gen;
+    logic                          discontinuity;  // sticky
+    logic                          cfg_pending;
+    sample_index_t                 cfg_index;      // first entry with cfg_i
+    logic [FeCountWidth-1:0]       dropped;        // in the sample domain
+    logic [FeCountWidth-1:0]       gaps;
+    logic [FeCountWidth-1:0]       overflows;
+    logic [FeCountWidth-1:0]       blanked;
+    logic [15:0]                   restarts;
+    notch_zero_t [FeNotches-1:0]   notch_z;
+    logic [15:0]                   agc_windows;
+    agc_count_t [1:0][AgcBins-1:0] agc_bins;       // [rail][bin], rail 0 is I
+  } fe_status_t;
+
+  // ==========================================================================
+  // SAMPLE MEMORY
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [FeCountWidth-1:0] overruns;  // blocks written over a held slot
+    logic [FeCountWidth-1:0] flushes;
+  } smem_status_t;
+
   // ==========================================================================
   // LOOP, TIME AND DMA
   // ==========================================================================
+
+  // tracking loops (nen_loop)
+  localparam int unsigned LoopMantWidth = 16;
+  localparam int unsigned LoopShiftWidth = 6;
+  localparam int unsigned LoopStateWidth = 64;  // 2^-64 cycle or chip per sample
+  localparam int unsigned LoopWordWidth = 256;  // one state RAM word
+
+  // term = floor(error * mant * 2^(shift - 16))
+  typedef struct packed {
+    logic signed [LoopMantWidth-1:0] mant;
+    logic [LoopShiftWidth-1:0]       shift;
+  } loop_gain_t;
+
+  typedef struct packed {
+    logic       fll_four_quadrant;  // pilot channel, no data-bit folding
+    loop_gain_t pll_prop;
+    loop_gain_t pll_vel;
+    loop_gain_t pll_acc;
+    loop_gain_t fll_vel;
+    loop_gain_t fll_acc;
+    loop_gain_t dll_prop;
+    loop_gain_t dll_vel;
+    loop_gain_t code_aid;           // code chips per carrier cycle
+  } loop_coef_t;
+
+  // staged coefficients written to one channel
+  typedef struct packed {
+    channel_t   channel;
+    loop_coef_t coef;
+  } loop_coef_write_t;
+
+  // start, stop or update commit of a channel
+  typedef struct packed {
+    channel_t     channel;
+    channel_gen_t generation;
+  } loop_commit_t;
+
+  // filter state word of a channel
+  typedef struct packed {
+    channel_gen_t                     generation;
+    chan_mode_e                       mode;        // mode of the last dump
+    logic                             prompt_valid;
+    logic signed [15:0]               prompt_i;    // normalized prompt of the last dump
+    logic signed [15:0]               prompt_q;
+    logic signed [LoopStateWidth-1:0] carr_freq;
+    logic signed [LoopStateWidth-1:0] carr_rate;   // carrier frequency change per dump
+    logic signed [LoopStateWidth-1:0] code_freq;
+  } loop_state_t;
+
+  typedef enum logic [1:0] {
+    CordicTwoQuadrant  = 2'd0,
+    CordicFourQuadrant = 2'd1,
+    CordicLinear       = 2'd2
+  } loop_cordic_op_e;
+
+  // time base, PPS, events and epochs (nen_time)
+  localparam int unsigned TimeFracWidth = 32;
+  localparam int unsigned TimeWidth = SampleIndexWidth + TimeFracWidth;
+  localparam int unsigned TimeRateWidth = 32;
+  localparam logic [TimeRateWidth-1:0] TimeRateNominal = 32'h2000_0000;  // one eighth of a sample
+  localparam int unsigned PpsPeriodWidth = 64;  // 2^-32 sample
+  localparam int unsigned PpsOffsetWidth = 64;  // signed, 2^-32 sample
+  localparam int unsigned PpsErrorWidth = 32;
+  localparam int unsigned PpsPulseWidth = 32;  // core cycles
+  localparam int unsigned MaxEventInputs = 4;
+  localparam int unsigned EventCountWidth = 32;
+  localparam int unsigned EpochNumberWidth = 32;
+  localparam int unsigned EpochPeriodWidth = 32;
+
+  typedef logic [TimeWidth-1:0] time_t;  // band-0 samples, 2^-32 sample units
+
+  typedef enum logic [1:0] {
+    EdgeRising  = 2'd0,
+    EdgeFalling = 2'd1,
+    EdgeBoth    = 2'd2
+  } event_edge_e;
+
+  // direct settings and the shadow copies taken by a commit
+  typedef struct packed {
+    logic [TimeRateWidth-1:0]                 rate;             // shadow
+    time_t                                    phase_step;       // shadow, signed
+    logic                                     pps_enable;       // shadow
+    time_t                                    pps_instant;      // shadow
+    logic [PpsOffsetWidth-1:0]                pps_offset;       // shadow
+    logic [PpsPeriodWidth-1:0]                pps_period;       // shadow
+    logic [PpsPulseWidth-1:0]                 pps_pulse;
+    logic [MaxEventInputs-1:0]                event_enable;
+    event_edge_e [MaxEventInputs-1:0]         event_edge;
+    logic                                     epoch_enable;     // shadow
+    sample_index_t                            epoch_first;      // shadow
+    logic [EpochPeriodWidth-1:0]              epoch_period;     // shadow
+    logic signed [31:0]                       epoch_band1_offset;  // shadow
+  } time_cfg_t;
+
+  typedef struct packed {
+    logic rate;
+    logic phase;
+    logic pps;
+    logic epoch;
+  } time_commit_t;
+
+  typedef struct packed {
+    time_t                     now;
+    logic                      pps_edge;        // strobe
+    logic [PpsErrorWidth-1:0]  pps_error;       // residual of the last edge, 2^-32 sample
+    logic                      pps_late;        // last residual saturated
+    time_t                     pps_time;        // time base at the last edge
+    time_t                     pps_next;        // commanded instant of the next edge
+    logic [31:0]               pps_count;
+    logic [MaxEventInputs-1:0] event_seen;      // strobes
+    logic                      event_drop;      // strobe
+    logic [31:0]               event_dropped;
+  } time_status_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic [EpochNumberWidth-1:0] number;
+    sample_index_t               band0_index;
+    sample_index_t               band1_index;
+  } epoch_sched_t;
+
+  // record rings and command queue (nen_dma)
+  localparam int unsigned RingPtrWidth = 32;  // byte offset within a ring
+  localparam int unsigned RingSizeLog2Width = 5;
+  localparam int unsigned RingSizeLog2Min = 7;
+  localparam int unsigned RingSizeLog2Max = 31;
+  localparam int unsigned RecordBytesLog2 = 6;
+  localparam int unsigned CmdLevelWidth = 8;
+
+  typedef struct packed {
+    logic                         enable;
+    logic [AxiAddrWidth-1:0]      base;       // 64-byte aligned
+    logic [RingSizeLog2Width-1:0] size_log2;  // ring bytes
+    logic [RingPtrWidth-1:0]      rd_ptr;     // host read offset
+  } ring_cfg_t;
+
+  typedef enum logic [1:0] {
+    RingIdle    = 2'd0,
+    RingRunning = 2'd1,
+    RingHalted  = 2'd2
+  } ring_state_e;
+
+  typedef struct packed {
+    ring_state_e             state;
+    logic                    busy;     // records staged or writes outstanding
+    axi_resp_e               error;    // response that halted the ring
+    logic [RingPtrWidth-1:0] wr_ptr;   // published write offset
+    logic [15:0]             seq_num;  // next sequence number
+    logic [31:0]             dropped;
+    logic                    written;  // strobe, pointer published
+    logic                    drop;     // strobe
+    logic                    halt;     // strobe
+  } ring_status_t;
+
+  typedef struct packed {
+    logic [CmdLevelWidth-1:0] queued;    // commands in the store
+    logic [CmdLevelWidth-1:0] reserved;  // status entries held
+    logic [CmdLevelWidth-1:0] statuses;  // outcomes in the status FIFO
+  } cmd_level_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

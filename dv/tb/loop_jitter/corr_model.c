@@ -1,0 +1,228 @@
+// Correlator-output model for the closed-loop jitter test, driven by the loop engine's updates.
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_CHANNELS 72
+#define COEF_VALUES 17
+#define TWO_PI 6.283185307179586
+
+typedef struct {
+  // signal
+  double doppler;       // Hz at t = 0
+  double doppler_rate;  // Hz/s
+  double phase0;        // cycles
+  double code0;         // chips
+  // local NCOs, phases in cycles and chips
+  int32_t carr_base;    // 2^-32 cycle per sample
+  int64_t code_base;    // 2^-48 chip per sample
+  int32_t carr_correction;
+  int64_t code_correction;
+  double carr_phase;
+  double code_phase;
+  int bit;
+  uint64_t rng;
+} channel_model;
+
+typedef struct {
+  int channels;
+  int dumps;
+  double cn0_dbhz;
+  double integration;
+  double sample_rate;
+  double chip_rate;
+  double code_per_carrier;
+  double sigma;
+  int samples;  // per integration
+  int coef[COEF_VALUES];
+  char output[1024];
+  channel_model ch[MAX_CHANNELS];
+  int count[MAX_CHANNELS];
+  double *phase_error;
+  double *code_error;
+} jitter_setup;
+
+static jitter_setup setup;
+
+static uint64_t next_random(uint64_t *state) {
+  uint64_t x = *state;
+  x ^= x >> 12;
+  x ^= x << 25;
+  x ^= x >> 27;
+  *state = x;
+  return x * 0x2545F4914F6CDD1Dull;
+}
+
+static double uniform(uint64_t *state) { return ((next_random(state) >> 11) + 0.5) / 9007199254740992.0; }
+
+static double gaussian(uint64_t *state) {
+  double u = uniform(state), v = uniform(state);
+  return sqrt(-2.0 * log(u)) * cos(TWO_PI * v);
+}
+
+static double triangle(double offset) {
+  double a = fabs(offset);
+  return a < 1.0 ? 1.0 - a : 0.0;
+}
+
+static int32_t to_acc(double value) {
+  if (value > 2147483647.0) return INT32_MAX;
+  if (value < -2147483648.0) return INT32_MIN;
+  return (int32_t)lrint(value);
+}
+
+// Parameter file lines: "name value..." as written by test.py.
+int jitter_open(const char *path) {
+  FILE *f = fopen(path, "r");
+  if (!f) return -1;
+  memset(&setup, 0, sizeof(setup));
+  char name[64];
+  while (fscanf(f, "%63s", name) == 1) {
+    if (!strcmp(name, "channels")) {
+      if (fscanf(f, "%d", &setup.channels) != 1) return -2;
+    } else if (!strcmp(name, "dumps")) {
+      if (fscanf(f, "%d", &setup.dumps) != 1) return -2;
+    } else if (!strcmp(name, "cn0_dbhz")) {
+      if (fscanf(f, "%lf", &setup.cn0_dbhz) != 1) return -2;
+    } else if (!strcmp(name, "integration")) {
+      if (fscanf(f, "%lf", &setup.integration) != 1) return -2;
+    } else if (!strcmp(name, "sample_rate")) {
+      if (fscanf(f, "%lf", &setup.sample_rate) != 1) return -2;
+    } else if (!strcmp(name, "chip_rate")) {
+      if (fscanf(f, "%lf", &setup.chip_rate) != 1) return -2;
+    } else if (!strcmp(name, "code_per_carrier")) {
+      if (fscanf(f, "%lf", &setup.code_per_carrier) != 1) return -2;
+    } else if (!strcmp(name, "sigma")) {
+      if (fscanf(f, "%lf", &setup.sigma) != 1) return -2;
+    } else if (!strcmp(name, "output")) {
+      if (fscanf(f, "%1023s", setup.output) != 1) return -2;
+    } else if (!strcmp(name, "coef")) {
+      for (int k = 0; k < COEF_VALUES; k++) {
+        if (fscanf(f, "%d", &setup.coef[k]) != 1) return -2;
+      }
+    } else if (!strcmp(name, "channel")) {
+      int c;
+      double carr_error, code_error;
+      unsigned long long seed;
+      if (fscanf(f, "%d", &c) != 1 || c < 0 || c >= MAX_CHANNELS) return -2;
+      channel_model *m = &setup.ch[c];
+      if (fscanf(f, "%llu %lf %lf %lf %lf %lf %lf", &seed, &m->doppler, &m->doppler_rate, &m->phase0,
+                 &m->code0, &carr_error, &code_error) != 7)
+        return -2;
+      m->rng = seed ? seed : 1;
+      // the host base comes from acquisition, off by the given errors
+      m->carr_base = (int32_t)llrint((m->doppler + carr_error) / setup.sample_rate * 4294967296.0);
+      m->code_base = (int64_t)llrint((setup.chip_rate + setup.code_per_carrier * (m->doppler + carr_error)) /
+                                     setup.sample_rate * 281474976710656.0);
+      m->code_phase = m->code0 - code_error;
+      m->carr_phase = 0.0;
+      m->bit = 1;
+    } else {
+      return -3;
+    }
+  }
+  fclose(f);
+  if (setup.channels < 1 || setup.channels > MAX_CHANNELS || setup.dumps < 1) return -4;
+  setup.samples = (int)llrint(setup.integration * setup.sample_rate);
+  setup.phase_error = (double *)calloc((size_t)setup.channels * setup.dumps, sizeof(double));
+  setup.code_error = (double *)calloc((size_t)setup.channels * setup.dumps, sizeof(double));
+  return 0;
+}
+
+int jitter_channels(void) { return setup.channels; }
+int jitter_dumps(void) { return setup.dumps; }
+int jitter_coef(int k) { return setup.coef[k]; }
+
+// Prompt, early and late of the next integration, with the NCO steps in force now.
+void jitter_dump(int c, int *acc) {
+  channel_model *m = &setup.ch[c];
+  int k = setup.count[c];
+  double T = setup.integration, fs = setup.sample_rate;
+  double t = k * T;
+
+  // signal phase and code at the start and averaged over the integration
+  double freq = m->doppler + m->doppler_rate * t;
+  double theta = m->phase0 + m->doppler * t + 0.5 * m->doppler_rate * t * t;
+  double theta_mean = theta + freq * T / 2.0 + m->doppler_rate * T * T / 6.0;
+  double code = m->code0 + setup.chip_rate * t +
+                setup.code_per_carrier * (m->doppler * t + 0.5 * m->doppler_rate * t * t);
+  double code_rate = setup.chip_rate + setup.code_per_carrier * freq;
+  double code_mean =
+      code + code_rate * T / 2.0 + setup.code_per_carrier * m->doppler_rate * T * T / 6.0;
+
+  // local NCOs, stepping exactly
+  int32_t carr_step = (int32_t)((uint32_t)m->carr_base + (uint32_t)m->carr_correction);
+  int64_t code_step = m->code_base + m->code_correction;
+  double nco_freq = carr_step / 4294967296.0 * fs;
+  double nco_rate = code_step / 281474976710656.0 * fs;
+  double carr_advance = (double)carr_step * setup.samples / 4294967296.0;
+  double code_advance = (double)code_step * setup.samples / 281474976710656.0;
+  double phase_mean = m->carr_phase + carr_advance / 2.0;
+  double replica_mean = m->code_phase + code_advance / 2.0;
+
+  double phase_error = theta_mean - phase_mean;  // cycles
+  double code_error = code_mean - replica_mean;   // chips
+  double residual = freq + m->doppler_rate * T / 2.0 - nco_freq;
+  (void)nco_rate;
+
+  if (k % 2 == 0 && k > 0 && (next_random(&m->rng) & 1)) m->bit = -m->bit;
+
+  // correlated noise on the three taps, spacing half a chip
+  double amplitude = sqrt(2.0 * setup.sigma * setup.sigma * pow(10.0, setup.cn0_dbhz / 10.0) * T);
+  double x = M_PI * residual * T;
+  double loss = fabs(x) < 1e-12 ? 1.0 : sin(x) / x;
+  double n[2][3];
+  for (int r = 0; r < 2; r++) {
+    double g0 = gaussian(&m->rng), g1 = gaussian(&m->rng), g2 = gaussian(&m->rng);
+    n[r][0] = g0;
+    n[r][1] = 0.5 * g0 + 0.8660254037844386 * g1;
+    n[r][2] = 0.5773502691896258 * g1 + 0.816496580927726 * g2;
+  }
+  double offsets[3] = {-0.5, 0.0, 0.5};
+  double wrapped = phase_error - floor(phase_error + 0.5);
+  for (int tap = 0; tap < 3; tap++) {
+    double level = m->bit * amplitude * loss * triangle(code_error + offsets[tap]);
+    acc[2 * tap] = to_acc(level * cos(TWO_PI * wrapped) + setup.sigma * n[0][tap]);
+    acc[2 * tap + 1] = to_acc(level * sin(TWO_PI * wrapped) + setup.sigma * n[1][tap]);
+  }
+
+  // Costas tracking is blind to half cycles, so the error is taken modulo one half.
+  double folded = phase_error - 0.5 * floor(phase_error / 0.5 + 0.5);
+  setup.phase_error[(size_t)c * setup.dumps + k] = TWO_PI * folded;
+  setup.code_error[(size_t)c * setup.dumps + k] = code_error;
+
+  m->carr_phase += carr_advance;
+  m->code_phase += code_advance;
+  setup.count[c] = k + 1;
+}
+
+void jitter_update(int c, int carr_correction, long long code_correction) {
+  setup.ch[c].carr_correction = carr_correction;
+  setup.ch[c].code_correction = code_correction;
+}
+
+int jitter_close(void) {
+  FILE *f = fopen(setup.output, "w");
+  if (!f) return -1;
+  fprintf(f, "channel,dump,phase_error_rad,code_error_chip\n");
+  for (int c = 0; c < setup.channels; c++) {
+    for (int k = 0; k < setup.count[c]; k++) {
+      size_t i = (size_t)c * setup.dumps + k;
+      fprintf(f, "%d,%d,%.9e,%.9e\n", c, k, setup.phase_error[i], setup.code_error[i]);
+    }
+  }
+  fclose(f);
+  free(setup.phase_error);
+  free(setup.code_error);
+  return 0;
+}
+
+#ifdef __cplusplus
+}
+#endif

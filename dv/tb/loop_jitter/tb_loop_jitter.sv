@@ -1,0 +1,214 @@
+// Closed-loop jitter testbench: the loop engine tracks correlator outputs from the C model.
+module tb_loop_jitter;
+  import nen_pkg::*;
+
+  import "DPI-C" function int jitter_open(input string path);
+  import "DPI-C" function int jitter_channels();
+  import "DPI-C" function int jitter_dumps();
+  import "DPI-C" function int jitter_coef(input int k);
+  import "DPI-C" function void jitter_dump(
+    input int channel,
+    output int acc[6]
+  );
+  import "DPI-C" function void jitter_update(
+    input int channel,
+    input int carr,
+    input longint code
+  );
+  import "DPI-C" function int jitter_close();
+
+  import "DPI-C" function void loop_dpi_reset();
+  import "DPI-C" function void loop_dpi_coef(
+    input int channel,
+    input int coef[17]
+  );
+  import "DPI-C" function void loop_dpi_commit(
+    input int channel,
+    input int generation
+  );
+  import "DPI-C" function int loop_dpi_process(
+    input int channel,
+    input int generation,
+    input int mode,
+    input int valid,
+    input int acc[6],
+    output int carr,
+    output longint code
+  );
+
+  localparam longint unsigned Watchdog = 5_000_000;
+  localparam int Generation = 1;
+
+  logic clk;
+  logic rst_n;
+  logic dump_valid;
+  logic dump_ready;
+  dump_t dump;
+  logic update_valid;
+  loop_update_t update;
+  logic commit_valid;
+  logic commit_ready;
+  loop_commit_t commit;
+  logic coef_valid;
+  logic coef_ready;
+  loop_coef_write_t coef;
+  logic stale_valid;
+  channel_t stale_channel;
+
+  nen_loop #(
+      .CFG(NEN_CFG_DEFAULT)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dump_valid_i   (dump_valid),
+      .dump_ready_o   (dump_ready),
+      .dump_i         (dump),
+      .update_valid_o (update_valid),
+      .update_o       (update),
+      .commit_valid_i (commit_valid),
+      .commit_ready_o (commit_ready),
+      .commit_i       (commit),
+      .coef_valid_i   (coef_valid),
+      .coef_ready_o   (coef_ready),
+      .coef_i         (coef),
+      .stale_valid_o  (stale_valid),
+      .stale_channel_o(stale_channel)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  longint unsigned cycle;
+  int channels;
+  int dumps;
+  int expected_carr[72];
+  longint expected_code[72];
+  bit pending[72];
+  int received;
+  int checks;
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > Watchdog) $fatal(1, "loop_jitter: watchdog expired");
+    end
+  end
+
+  // UPDATES
+  // Each update is checked against the reference model and then steers the correlator model.
+  initial begin
+    received = 0;
+    checks   = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && stale_valid) $fatal(1, "loop_jitter: stale drop on channel %0d", stale_channel);
+      if (rst_n && update_valid) begin
+        int ch;
+        ch = int'(update.channel);
+        if (!pending[ch]) $fatal(1, "loop_jitter: unexpected update on channel %0d", ch);
+        if (int'(update.generation) != Generation || update.carr_correction != expected_carr[ch] ||
+            longint'(update.code_correction) != expected_code[ch]) begin
+          $fatal(1, "loop_jitter: channel %0d update carr %0d code %0d, model carr %0d code %0d",
+                 ch, update.carr_correction, longint'(update.code_correction), expected_carr[ch],
+                 expected_code[ch]);
+        end
+        jitter_update(ch, update.carr_correction, longint'(update.code_correction));
+        pending[ch] = 1'b0;
+        received++;
+        checks++;
+      end
+    end
+  end
+
+  task automatic write_coef(input int channel, input int values[17]);
+    @(negedge clk);
+    coef_valid = 1'b1;
+    coef.channel = channel_t'(channel);
+    coef.coef.fll_four_quadrant = values[0][0];
+    coef.coef.pll_prop = '{mant: 16'(values[1]), shift: 6'(values[2])};
+    coef.coef.pll_vel = '{mant: 16'(values[3]), shift: 6'(values[4])};
+    coef.coef.pll_acc = '{mant: 16'(values[5]), shift: 6'(values[6])};
+    coef.coef.fll_vel = '{mant: 16'(values[7]), shift: 6'(values[8])};
+    coef.coef.fll_acc = '{mant: 16'(values[9]), shift: 6'(values[10])};
+    coef.coef.dll_prop = '{mant: 16'(values[11]), shift: 6'(values[12])};
+    coef.coef.dll_vel = '{mant: 16'(values[13]), shift: 6'(values[14])};
+    coef.coef.code_aid = '{mant: 16'(values[15]), shift: 6'(values[16])};
+    while (!coef_ready) @(negedge clk);
+    loop_dpi_coef(channel, values);
+    @(negedge clk);
+    coef_valid = 1'b0;
+    @(negedge clk);
+    commit_valid = 1'b1;
+    commit.channel = channel_t'(channel);
+    commit.generation = channel_gen_t'(Generation);
+    while (!commit_ready) @(negedge clk);
+    loop_dpi_commit(channel, Generation);
+    @(negedge clk);
+    commit_valid = 1'b0;
+  endtask
+
+  initial begin
+    string path;
+    int values[17];
+    int status;
+
+    rst_n = 1'b0;
+    dump_valid = 1'b0;
+    commit_valid = 1'b0;
+    coef_valid = 1'b0;
+    dump = '0;
+    commit = '0;
+    coef = '0;
+    foreach (pending[ch]) pending[ch] = 1'b0;
+    if (!$value$plusargs("params=%s", path)) $fatal(1, "loop_jitter: no +params file");
+    status = jitter_open(path);
+    if (status != 0) $fatal(1, "loop_jitter: cannot read %s (%0d)", path, status);
+    channels = jitter_channels();
+    dumps = jitter_dumps();
+    for (int k = 0; k < 17; k++) values[k] = jitter_coef(k);
+    loop_dpi_reset();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    for (int ch = 0; ch < channels; ch++) write_coef(ch, values);
+
+    // one dump per channel, back to back, then wait for every update
+    for (int k = 0; k < dumps; k++) begin
+      for (int ch = 0; ch < channels; ch++) begin
+        int acc  [6];
+        int kind;
+        jitter_dump(ch, acc);
+        dump = '0;
+        dump.channel = channel_t'(ch);
+        dump.generation = channel_gen_t'(Generation);
+        dump.mode = ModeScalar;
+        dump.flags.valid = 1'b1;
+        dump.dump_count = k + 1;
+        dump.acc[TapEarly] = '{i: acc[0], q: acc[1]};
+        dump.acc[TapPrompt] = '{i: acc[2], q: acc[3]};
+        dump.acc[TapLate] = '{i: acc[4], q: acc[5]};
+        dump_valid = 1'b1;
+        while (!dump_ready) @(negedge clk);
+        kind = loop_dpi_process(ch, Generation, int'(ModeScalar), 1, acc, expected_carr[ch],
+                                expected_code[ch]);
+        if (kind != 1) $fatal(1, "loop_jitter: model gave no update");
+        pending[ch] = 1'b1;
+        @(negedge clk);
+        dump_valid = 1'b0;
+      end
+      while (received < (k + 1) * channels) @(negedge clk);
+    end
+
+    status = jitter_close();
+    if (status != 0) $fatal(1, "loop_jitter: cannot write the error log");
+    if (checks != dumps * channels)
+      $fatal(1, "loop_jitter: %0d updates for %0d dumps", checks, dumps * channels);
+    $display("loop_jitter: %0d dumps on %0d channels tracked, every update bit-exact, %0d cycles",
+             dumps, channels, cycle);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
