@@ -140,7 +140,8 @@ same sample. At sample n they take effect in this order:
    ``t = P + a``, new phase ``t[31:0]``, ``W`` gains ``t >>> 32``. Its code adjustment ``c`` (signed 51, 2^-48 chip,
    ``|c| <= 2^49``) forms ``v = F + c`` as a signed 52-bit value. The new fraction is ``v[47:0]`` and ``K`` moves by
    ``v >>> 48`` chips (-2 to +2). A move past ``L - 1`` wraps ``K`` and carries into ``E`` and ``X``. A move below 0
-   wraps ``K`` to ``L + K'`` and borrows from ``E`` and ``X``. A mode change takes effect here (see modes below).
+   wraps ``K`` to ``L + K'`` and borrows from ``E`` and ``X``. A mode change takes effect here (see modes below). A
+   command whose chip move the chip window cannot follow is rejected instead and changes nothing (see chip window).
 2. The dump check. The integration closes at n when ``E - D``, read as signed 32, is zero or positive. This includes a
    closing reached through an adjustment in step 1. A dump record is produced with index n, ``E``, the dump count
    including this dump, the accumulators (which hold samples before n only), the flags ``G`` and the mode in force.
@@ -148,6 +149,7 @@ same sample. At sample n they take effect in this order:
    that is counted again after a backward adjustment cannot close a second integration, and a period skipped by a
    forward adjustment still closes it.
 3. The epoch latch at n reports ``P``, ``W``, ``F``, ``K``, ``E`` and the dump count as they stand after steps 1 and 2.
+   Its flags are ``G`` after step 2 ORed with the flags of the block holding n, with that block's band generation.
 4. Sample n is accumulated, and the flags of its block are ORed into ``G``.
 5. The state advances to n+1 with the steps in force.
 
@@ -172,8 +174,367 @@ Start, stop and flags
 
 A start commit names a block B. The channel's first sample is 512 B. At that sample ``P``, ``F``, ``K``, ``X``, ``Bc``
 and ``Bk`` take the configured values, ``W``, ``E``, ``Cc``, ``Ck``, the accumulators, ``G`` and the dump count are
-zero, and ``D`` is the configured first dump epoch. The configured generator state produces the chip at position
-``K - 6`` (WindowBehind), so the software computes it for the starting chip.
+zero, and ``D`` is the configured first dump epoch. The configured generator state (``code_state``) produces the
+chip at position ``K - 6`` (WindowBehind), so the software computes it for the starting chip.
+
+The configuration must keep ``E - D`` negative after every dump check, which a first dump epoch from 1 to 2^31 - 1,
+``N`` from 1 to 255 and ``L`` of at least 3 chips guarantee. The lane relies on it to close at most one integration
+in a pair of samples.
 
 The dump flags are valid when none of gap, overflow and overrun is set in ``G``. The band generation of the dump is
 that of the block holding sample n-1.
+
+Chip window
+-----------
+
+A context carries the chips it needs in a window of up to 192 chips (WindowChips) instead of the code generator
+state at the prompt chip. The window pointer ``w`` is the distance from the first chip the window holds to the chip
+at position ``K``. It is 6 at the start, grows by one with every chip advance and moves with a command's chip move.
+Every pass ends with the window trimmed to at most 6 chips behind ``K``, so ``w`` becomes ``min(w, 6)``, and topped
+up to 144 chips. A pass ends at the end of its block and, in scalar and hybrid mode, after step 2 of a dump.
+
+A command at sample n whose chip move ``m`` (``v >>> 48``) gives ``w + m < 4`` is rejected with ``CmdAdjustRange``
+at n and changes nothing, because a tap four chips early would fall outside the window. With the code advancing at
+more than two chips per block this happens only for two backward moves close together, but a stopped code (a code
+step of zero) with repeated backward moves reaches it.
+
+The top-up covers a whole block at the largest code step (128 chips), the 4-chip reach of the late taps and two
+forward moves of 2 chips, so a forward move never leaves the window.
+
+Lane structure
+--------------
+
+``nen_lane`` holds one ``nen_chctx``, one ``nen_corr``, one ``nen_code`` and the dump and latch output FIFOs.
+
+* ``nen_chctx`` owns the context RAM and its arbiter, the per-context control flops (enable, generation, wait, pass
+  in flight, shadow slot valid bits, load horizon), the commit, command and update paths, and four parts of its own:
+  the pass loader (``nen_chctx_load``), the writeback with the chip window top-up through ``nen_code``
+  (``nen_chctx_wb``), the epoch accounting (``nen_chctx_epoch``) and the status output with the read-back of flushed
+  slots (``nen_chctx_status``).
+* ``nen_corr`` runs one pass at a time. It takes a loaded pass from ``nen_chctx``, reads the block from the ring,
+  produces dumps and epoch latches, and hands the state at the end of the pass back for writeback. Its sequencer
+  steps the carrier and code fractions two samples per cycle and splits a pair where a command or an odd start
+  needs it, ``nen_corr_track`` follows chip, code epoch and whole cycles, checks the dump and takes the epoch latch,
+  and ``nen_corr_taps`` wipes the carrier, picks the six taps from the chip window and accumulates in four stages.
+* The next pass is loaded while the current one runs, and the previous one is written back meanwhile, so the three
+  overlap.
+
+Ports
+-----
+
+``nen_lane`` takes ``CFG`` (``contexts_per_lane`` and ``lane_dump_depth`` are used), ``LANE``, the lane's index in the block from 0 to 5 (its context k serves channel 12 ``LANE`` + k), and the
+request and response types ``ring_req_t``, ``ring_rsp_t`` (default ``nen_pkg::ring_rd_req_t`` and
+``ring_rd_rsp_t``) and ``code_ram_req_t``, ``code_ram_rsp_t`` (default ``nen_pkg::code_ram_req_t`` and
+``code_ram_rsp_t``). Every other port uses a ``nen_pkg`` type. All ports are on ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1 each
+     - core clock and active-low asynchronous reset
+   * - ``dispatch_valid_i``, ``dispatch_ready_o``, ``dispatch_i``
+     - in, out, in
+     - 1, 1, ``pass_dispatch_t``
+     - pass of context ``ctx`` from ``block``/``offset``, ``resume`` after a dump, from the scheduler
+   * - ``done_valid_o``, ``done_o``
+     - out
+     - 1, ``pass_done_t``
+     - a dispatched pass is written back, one per accepted dispatch
+   * - ``event_valid_o``, ``event_o``
+     - out
+     - 1, ``ctx_event_t``
+     - context started, stopped, or its wait for an update ended
+   * - ``ring_req_o``, ``ring_rsp_i``
+     - out, in
+     - ``ring_req_t``, ``ring_rsp_t``
+     - read port of the band's sample ring
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in, out, in
+     - 1, 1, ``nco_cmd_t``
+     - host NCO command for a channel of this lane
+   * - ``status_valid_o``, ``status_ready_i``, ``status_o``
+     - out, in, out
+     - 1, 1, ``cmd_status_t``
+     - one outcome for every command taken on ``cmd_i``
+   * - ``update_valid_i``, ``update_i``
+     - in
+     - 1, ``loop_update_t``
+     - loop update, never refused, at most one per cycle
+   * - ``commit_valid_i``, ``commit_ready_o``, ``commit_i``
+     - in, out, in
+     - 1, 1, ``chan_commit_t``
+     - host configuration commit (start, update, stop)
+   * - ``epoch_valid_i``, ``epoch_ready_o``, ``epoch_i``
+     - in, out, in
+     - 1, 1, ``lane_epoch_t``
+     - next measurement epoch of the band (number and sample index)
+   * - ``latch_valid_o``, ``latch_ready_i``, ``latch_o``
+     - out, in, out
+     - 1, 1, ``epoch_latch_t``
+     - one entry per context per epoch, a latch or an absent entry
+   * - ``dump_valid_o``, ``dump_ready_i``, ``dump_o``
+     - out, in, out
+     - 1, 1, ``dump_t``
+     - dump records toward the dump merge
+   * - ``time_lost_i``
+     - in
+     - 1
+     - band reset event, one cycle, stops every context of the lane
+   * - ``code_ram_req_valid_o``, ``code_ram_req_ready_i``, ``code_ram_req_o``, ``code_ram_rsp_i``
+     - out, in, out, in
+     - 1, 1, ``code_ram_req_t``, ``code_ram_rsp_t``
+     - the lane's port of the shared memory-code RAM, driven by its ``nen_code``
+
+Every valid and ready pair follows the usual rule: a transfer happens in a cycle with both set, and a valid output
+holds its value until it is taken. ``done_valid_o``, ``event_valid_o`` and ``update_valid_i`` have no ready and carry
+one item in each cycle they are set.
+
+The whole lane is in the core clock domain. While ``rst_ni`` is low every ready and valid output is low, and in the
+first cycle after the reset the readies are still low, so an input offered then is taken one cycle later. A reset
+disables every context, empties every FIFO and drops the pass in flight. The context RAM keeps its contents, but
+nothing reads them before a start commit rewrites the context. A loop update or time loss pulse during the reset is
+lost.
+
+Passes
+------
+
+The scheduler dispatches a pass with the context's cursor, the next sample the context has to process, and
+``resume`` set when its previous pass stopped at a dump. The lane takes a dispatch whenever its loader is free and no
+commit is waiting. It reads the context from the context RAM, hands it to the datapath when the running pass has
+ended, and after the pass writes the state back and tops up the chip window.
+
+``done_o`` follows every accepted dispatch once the writeback is in the context RAM, so the scheduler may dispatch the
+context again from the next cycle on. Its ``block`` and ``offset`` are the new cursor: the first sample of the next
+block after a full pass, or the dump sample n after a scalar or hybrid dump, with ``wait_update`` set. ``stopped`` is
+set when the context was stopped while the pass was in flight, in which case nothing is written back, and when the
+pass read an overrun block. A dispatch of a context that is not enabled is not run and returns ``done_o`` with
+``stopped``.
+
+``event_o`` reports ``CtxStart`` with the start block once a start commit is written, ``CtxStop`` for a stop commit
+and for every enabled context at a time loss, and ``CtxUpdated`` when a loop update is written for a waiting context
+or an update commit ends its wait.
+
+A pass that reads a ring word flagged overrun runs to its end, and its dumps carry the flag. The context then stops
+with ``done_o.stopped`` and its waiting commands are flushed. No event is sent, because the scheduler learns it from
+``done_o``.
+
+Commands
+--------
+
+The lane takes one command at a time on ``cmd_i`` and decides it under the context RAM arbiter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, checked in this order
+     - Outcome
+   * - channel not on this lane
+     - ``CmdBadChannel`` at once
+   * - context not enabled
+     - ``CmdStopped`` at once
+   * - ``|code_adjust| > 2^49``
+     - ``CmdAdjustRange`` at once
+   * - late (below)
+     - ``CmdLate`` at once
+   * - otherwise
+     - placed in a free shadow slot of the channel
+
+A command in a slot is returned with ``CmdApplied`` and its own index once the pass that applied it is written back,
+with ``CmdAdjustRange`` if the chip window rule rejected it at its sample, and with ``CmdFlushed`` when a stop or
+start commit, a time loss or an overrun stops the channel first. A command that finds both slots of its channel full
+waits at the input with ``cmd_ready_o`` low, so the command queue sends a channel at most two commands that have not
+returned. The lane does not check that a channel's commands name increasing samples. Statuses of different channels
+come out in any order.
+
+Late commands
+-------------
+
+For each context the lane keeps a horizon, the first sample whose step 1 it has not loaded yet. A start commit sets it
+to 512 B. The load of a pass sets it to the end of the pass's block at the cycle in which the loader reads the first
+shadow slot, and the writeback of a pass that stops at a dump at n sets it to n + 1. A command is late when its index
+is below the horizon in the cycle its insert is granted. Because the loader outranks inserts and reads both slots in
+consecutive grants, a command is either in a slot when its pass is loaded or is late.
+
+Seen from the ports, a command taken on ``cmd_i`` after the dispatch handshake of the pass whose block holds its
+sample is always late. One taken at least 24 cycles before that handshake is never late, provided no loop update,
+commit, time loss or epoch reaches the lane in between and ``status_ready_i`` stays high. Between the two the outcome
+depends on arbitration.
+
+Commits
+-------
+
+The lane holds one commit at a time. A commit waits while its context has a pass in flight (from the dispatch
+handshake to ``done_o``), and a start commit also waits for the writeback to be free. No dispatch is accepted while a
+commit waits, so the commit cannot be starved. A commit for a channel of another lane is taken and ignored. Every
+commit raises the channel's generation and ends a wait for a loop update. A time loss or an overrun stops a context
+without raising its generation, since a stopped context takes no update anyway.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Effect
+   * - start
+     - Flushes the shadow slots, enables the context with the state of the start section, writes the code and
+       setup words and the initial state, and fills the chip window with 144 chips from ``code_state``.
+       ``CtxStart`` follows the last write, which the chip fill (about one chip per cycle) dominates.
+   * - update
+     - Replaces the tap offsets and ``N`` from the next pass loaded after the commit. A waiting context gets
+       ``CtxUpdated`` and resumes without a loop correction. Commands stay in their slots.
+   * - stop
+     - Flushes the shadow slots, disables the context and sends ``CtxStop``.
+
+Loop updates
+------------
+
+An update is registered on arrival and written in the next cycle at top priority. It is written only when its
+channel is on this lane, the context is enabled and waits for an update, and the generation matches. Any other update
+is dropped. A context waits from the cycle its datapath stops at the dump, before the dump can leave the lane, so a
+fast loop engine cannot overtake the wait. A written update clears the wait and sends ``CtxUpdated``, and the resumed
+pass takes ``Cc`` (and ``Ck`` in scalar mode) from it at its first sample. When the update is written before the
+dumping pass is written back, ``CtxUpdated`` is held back and sent after that pass's ``done_o``, so the scheduler
+always sees the wait before its end.
+
+Epoch latches
+-------------
+
+The lane takes the next epoch of its band when none is open and accounts for all twelve contexts in one arbiter
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context
+     - Entry
+   * - not enabled
+     - absent, ``LatchStopped`` if a time loss or an overrun stopped it, else ``LatchDisabled``
+   * - enabled, cursor past the epoch sample, no pass loaded since its start
+     - absent, ``LatchNotStarted``
+   * - enabled, cursor past the epoch sample, a pass loaded since its start
+     - absent, ``LatchStopped``
+   * - otherwise
+     - latch (``LatchPresent``) from the pass that covers the sample, or an absent entry if the context stops first
+       (``LatchDisabled`` for a commit, ``LatchStopped`` for a time loss or an overrun)
+
+The cursor is the next sample whose step 3 has not been done, which is the dump sample for a context waiting for its
+update. The epoch closes when every context is accounted for, and the lane then takes the next one. An epoch should
+reach the lane before the ring publishes the block holding its sample, since a context already past that sample can
+only report ``LatchStopped``. An absent entry carries the channel, kind, epoch number and epoch sample, and zero
+elsewhere. Entries of different contexts come out in any order.
+
+Context RAM
+-----------
+
+The context RAM is one ``nen_ram_sp`` of 120 words of 256 bits, ten words per context, word w of context k at address
+12 w + k. Every word has one writer, so no write needs a read first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents (most significant first)
+     - Written by
+   * - 0
+     - ``code_cfg_t``
+     - start commit
+   * - 1
+     - ``N``, tap offsets 5 to 0
+     - start and update commits
+   * - 2
+     - mode, ``P``, ``W``, ``Bc``, ``Cc``, ``F``, ``K``, ``E``
+     - writeback, start
+   * - 3
+     - ``Bk``, ``Ck``, ``D``, dump count, ``G``, window pointer, window count
+     - writeback, start
+   * - 4
+     - chip window, chip j in bit j
+     - writeback, start
+   * - 5
+     - accumulators of taps 3 to 0
+     - writeback, start
+   * - 6
+     - generator state after the last chip held, accumulators of taps 5 and 4
+     - writeback, start
+   * - 7
+     - ``Cc``, ``Ck`` of the last loop update
+     - loop update
+   * - 8, 9
+     - shadow command slots (``nco_cmd_t``)
+     - command insert
+
+Small per-context state stays in flops, because an epoch compares every cursor in one cycle: enable, stopped by the
+lane, generation, waiting, resume, pass in flight, update written, loaded since start, slot valid bits, cursor,
+epoch pending and absent entry.
+
+Requests that meet on the context RAM
+-------------------------------------
+
+The arbiter grants one request per cycle in this order: loop update, held-back update event, slot read for a flush,
+time loss, writeback close, writeback word, epoch, load word, skipped dispatch, commit, insert. A request that returns command statuses is
+granted only with the status staging empty. The outcome of each pair that can meet in one cycle follows from that
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - loop update and commit of its channel
+     - The update is written first and ends the wait. The commit then raises the generation, so a later update of the
+       old generation is dropped. A commit granted first makes the update stale.
+   * - loop update and writeback of the dumping pass
+     - The update word and the state words are different words. The context is marked waiting when its pass stops, so
+       an update never arrives before that, and the resumed pass cannot be dispatched before ``done_o``.
+   * - command insert and the load of its context
+     - The load wins. An insert granted before the load's first slot read is in the pass, one granted after it is
+       late if its sample lies in the loaded block, and otherwise waits in its slot for a later pass.
+   * - command insert and writeback of its context
+     - The writeback frees the slots of applied commands in its close grant, and the insert goes to a free slot
+       in its own grant.
+   * - command insert and stop or start commit
+     - The commit is granted first, its flush reads the slots back one per grant, and inserts wait until the flush
+       is done. An insert after a stop is ``CmdStopped``, after a start it is checked against the new horizon.
+   * - time loss and a pass in flight
+     - The context stops at once and its slots are flushed. The pass runs on with flagged samples, writes nothing
+       back and returns ``done_o`` with ``stopped``.
+   * - epoch and load
+     - The epoch is accounted first, so the load sees the context pending and gives the pass the epoch sample.
+   * - commit and dispatch of its context
+     - The commit waits until the pass in flight is written back, and blocks new dispatches meanwhile.
+
+Output FIFOs and throughput
+---------------------------
+
+Dumps leave through a FIFO of ``lane_dump_depth`` entries and epoch entries through a FIFO of four. When either is
+full the whole datapath holds, so the lane never drops a dump or a latch. A hold only delays the lane. With every
+context dumping in every block the lane needs 3,588 cycles per block period (measured below), which leaves 507
+cycles of the 4,095 available at +100 ppm for holds, ring waits and loop engine latency in each block period. The
+dump merge must therefore keep the total hold of a lane below 250 cycles per block period for the lane to stay
+within the 3,840-cycle budget.
+
+The datapath runs one pass at a time. A pass costs its samples at two per cycle, plus about 10 cycles to switch
+contexts at a block end (ring start, step sums, pipeline drain), about 20 cycles when it stops at a dump, and 6 cycles
+for each command it applies. The load of the next pass and the writeback of the previous one, including the chip
+top-up at about one chip per cycle, run under the current pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, twelve contexts, lane unit testbench
+     - Cycles per block period
+     - Budget
+   * - no context dumps
+     - 3,197
+     - 3,840
+   * - every context dumps in every block (24 passes)
+     - 3,588
+     - 3,840
+
+Both figures come from the lane unit testbench with the ring answering within three cycles and loop updates
+returning 64 cycles after their dump.

@@ -1,0 +1,4 @@
+-f rtl/nen_lane.f
+dv/tb/lane_unit/lane_ref_pkg.sv
+dv/tb/lane_unit/tb_lane_unit.sv
+--top-module tb_lane_unit

@@ -1,0 +1,1399 @@
+// Directed testbench of one correlator lane against the per-sample reference of the lane chapter.
+module tb_lane_unit;
+  timeunit 1ps; timeprecision 1ps;
+
+  import nen_pkg::*;
+  import lane_ref_pkg::*;
+
+  localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
+  localparam int Lane = 0;
+  localparam int Contexts = CFG.contexts_per_lane;
+  localparam longint WatchdogCycles = 400_000;
+  localparam longint QuarterChip = 64'd1 << 46;
+  localparam longint OneChip = 64'd1 << 48;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  longint scenario_start = 0;
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  always #1302 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - scenario_start > WatchdogCycles) begin
+      report_pending();
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // DUT
+  logic           dispatch_valid;
+  logic           dispatch_ready;
+  pass_dispatch_t dispatch;
+  logic           done_valid;
+  pass_done_t     done;
+  logic           event_valid;
+  ctx_event_t     ctx_event;
+  ring_rd_req_t   ring_req;
+  ring_rd_rsp_t   ring_rsp;
+  logic           cmd_valid;
+  logic           cmd_ready;
+  nco_cmd_t       cmd;
+  logic           status_valid;
+  logic           status_ready;
+  cmd_status_t    status;
+  logic           update_valid;
+  loop_update_t   update;
+  logic           commit_valid;
+  logic           commit_ready;
+  chan_commit_t   commit;
+  logic           epoch_valid;
+  logic           epoch_ready;
+  lane_epoch_t    epoch;
+  logic           latch_valid;
+  logic           latch_ready;
+  epoch_latch_t   latch;
+  logic           dump_valid;
+  logic           dump_ready;
+  dump_t          dump;
+  logic           time_lost;
+  logic           code_ram_req_valid;
+  logic           code_ram_req_ready;
+  code_ram_req_t  code_ram_req;
+  code_ram_rsp_t  code_ram_rsp;
+
+  nen_lane #(
+      .CFG (CFG),
+      .LANE(Lane)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .dispatch_valid_i    (dispatch_valid),
+      .dispatch_ready_o    (dispatch_ready),
+      .dispatch_i          (dispatch),
+      .done_valid_o        (done_valid),
+      .done_o              (done),
+      .event_valid_o       (event_valid),
+      .event_o             (ctx_event),
+      .ring_req_o          (ring_req),
+      .ring_rsp_i          (ring_rsp),
+      .cmd_valid_i         (cmd_valid),
+      .cmd_ready_o         (cmd_ready),
+      .cmd_i               (cmd),
+      .status_valid_o      (status_valid),
+      .status_ready_i      (status_ready),
+      .status_o            (status),
+      .update_valid_i      (update_valid),
+      .update_i            (update),
+      .commit_valid_i      (commit_valid),
+      .commit_ready_o      (commit_ready),
+      .commit_i            (commit),
+      .epoch_valid_i       (epoch_valid),
+      .epoch_ready_o       (epoch_ready),
+      .epoch_i             (epoch),
+      .latch_valid_o       (latch_valid),
+      .latch_ready_i       (latch_ready),
+      .latch_o             (latch),
+      .dump_valid_o        (dump_valid),
+      .dump_ready_i        (dump_ready),
+      .dump_o              (dump),
+      .time_lost_i         (time_lost),
+      .code_ram_req_valid_o(code_ram_req_valid),
+      .code_ram_req_ready_i(code_ram_req_ready),
+      .code_ram_req_o      (code_ram_req),
+      .code_ram_rsp_i      (code_ram_rsp)
+  );
+
+  // TRACE
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (dispatch_valid && dispatch_ready)
+        $display(
+            "%0d dispatch ctx %0d block %0d offset %0d resume %0d",
+            cycle,
+            dispatch.ctx,
+            dispatch.block,
+            dispatch.offset,
+            dispatch.resume
+        );
+      if (done_valid)
+        $display(
+            "%0d done ctx %0d block %0d offset %0d wait %0d stopped %0d",
+            cycle,
+            done.ctx,
+            done.block,
+            done.offset,
+            done.wait_update,
+            done.stopped
+        );
+      if (event_valid)
+        $display(
+            "%0d event ctx %0d %s block %0d",
+            cycle,
+            ctx_event.ctx,
+            ctx_event.kind.name(),
+            ctx_event.block
+        );
+      if (commit_valid && commit_ready)
+        $display("%0d commit ch %0d %s", cycle, commit.channel, commit.action.name());
+      if (cmd_valid && cmd_ready)
+        $display("%0d command ch %0d tag %0d index %0d", cycle, cmd.channel, cmd.tag, cmd.index);
+      if (status_valid && status_ready)
+        $display(
+            "%0d status ch %0d tag %0d %s", cycle, status.channel, status.tag, status.status.name()
+        );
+      if (dump_valid && dump_ready)
+        $display(
+            "%0d dump ch %0d index %0d count %0d", cycle, dump.channel, dump.index, dump.dump_count
+        );
+      if (update_valid)
+        $display("%0d update ch %0d gen %0d", cycle, update.channel, update.generation);
+    end
+  end
+
+  function automatic void report_pending();
+    foreach (expected_status[key]) $display("pending status %s", key);
+    foreach (expected_latch[ch]) $display("pending latch of channel %0d", ch);
+    for (int c = 0; c < Contexts; c++) begin
+      $display("context %0d: enabled %0d flight %0d waiting %0d cursor %0d tracks %0d", c,
+               sched_enabled[c], sched_flight[c], sched_waiting[c], sched_cursor[c],
+               models[c].size());
+      foreach (models[c][t]) begin
+        if (models[c][t].dumps.size() != 0) begin
+          $display("  track %0d: %0d dumps missing, next at %0d", t, models[c][t].dumps.size(),
+                   models[c][t].dumps[0].index);
+        end
+      end
+    end
+    $display("commits %0d commands %0d loop %0d", commit_queue.size(), host_cmds.size(),
+             loop_queue.size());
+  endfunction
+
+  // SCENARIO CONTROL
+  longint end_block;
+  int     ready_percent;  // output backpressure
+  int     ring_delay_max;  // extra ring read latency
+  int     loop_delay;
+
+  // RING MODEL
+  // The smem read port: a start begins a stream, at most two words buffered or in flight, three cycles of latency.
+  typedef struct {
+    longint due;
+    int     word;
+  } ring_read_t;
+
+  longint     stream_block;
+  int         stream_next;
+  ring_read_t ring_flight  [$];
+  int         ring_buffer  [$];
+
+  function automatic ring_rd_rsp_t ring_head();
+    ring_rd_rsp_t r = '0;
+    if (ring_buffer.size() != 0) begin
+      r.valid = 1'b1;
+      r.addr.block = block_num_t'(stream_block);
+      r.addr.word = 4'(ring_buffer[0]);
+      for (int k = 0; k < 32; k++) begin
+        r.data[8*k+:8] = ring_sample(longint'(stream_block) * 512 + ring_buffer[0] * 32 + k);
+      end
+      r.flags = ring_cfg::flags(stream_block);
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_flight.delete();
+      ring_buffer.delete();
+      stream_next = 16;
+      ring_rsp <= '0;
+    end else begin
+      if (ring_req.start) begin
+        if (ring_req.pop) fail("pop with start");
+        ring_flight.delete();
+        ring_buffer.delete();
+        stream_block = longint'(ring_req.addr.block);
+        stream_next  = int'(ring_req.addr.word);
+      end else if (ring_req.pop) begin
+        if (ring_buffer.size() == 0) fail("pop without a head word");
+        else void'(ring_buffer.pop_front());
+      end
+      while (ring_flight.size() != 0 && ring_flight[0].due <= cycle) begin
+        ring_buffer.push_back(ring_flight[0].word);
+        void'(ring_flight.pop_front());
+      end
+      if (stream_next < 16 && ring_buffer.size() + ring_flight.size() < 2 && $urandom_range(
+              99
+          ) < 70) begin
+        ring_read_t rd;
+        rd.due = cycle + 2 + longint'($urandom_range(ring_delay_max));
+        if (ring_flight.size() != 0 && rd.due < ring_flight[$].due) rd.due = ring_flight[$].due;
+        rd.word = stream_next;
+        stream_next++;
+        ring_flight.push_back(rd);
+      end
+      ring_rsp <= ring_head();
+    end
+  end
+
+  // CODE RAM MODEL
+  // Grants every request and returns the word exactly CodeRamReadLatency cycles later.
+  logic [CodeRamReadLatency-1:0] code_flight;
+  logic [63:0] code_data[CodeRamReadLatency];
+
+  assign code_ram_req_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_flight <= '0;
+    end else begin
+      code_flight  <= {code_flight[CodeRamReadLatency-2:0], code_ram_req_valid};
+      code_data[0] <= code_word(int'(code_ram_req.addr));
+      for (int i = 1; i < CodeRamReadLatency; i++) code_data[i] <= code_data[i-1];
+    end
+  end
+
+  always_comb begin
+    code_ram_rsp.valid = code_flight[CodeRamReadLatency-1];
+    code_ram_rsp.rdata = code_data[CodeRamReadLatency-1];
+  end
+
+  // SCHEDULER MODEL
+  // Resumed contexts first, then the oldest cursor, the lower context among equals.
+  bit     sched_enabled   [Contexts];
+  bit     sched_waiting   [Contexts];
+  bit     sched_resume    [Contexts];
+  bit     sched_flight    [Contexts];
+  longint sched_cursor    [Contexts];
+  longint block_done_cycle[longint];  // cycle at which every context finished a block
+  int     update_events   [Contexts];
+  int     start_events    [Contexts];
+  int     stop_events     [Contexts];
+
+  function automatic int pick_context();
+    int best = -1;
+    for (int c = 0; c < Contexts; c++) begin
+      if (!sched_enabled[c] || sched_waiting[c] || sched_flight[c]) continue;
+      if (sched_cursor[c] / 512 >= end_block) continue;
+      if (best < 0) best = c;
+      else if (sched_resume[c] && !sched_resume[best]) best = c;
+      else if (sched_resume[c] == sched_resume[best] && sched_cursor[c] < sched_cursor[best])
+        best = c;
+    end
+    return best;
+  endfunction
+
+  function automatic longint slowest_block();
+    longint low = end_block;
+    for (int c = 0; c < Contexts; c++) begin
+      if (sched_enabled[c] && sched_cursor[c] / 512 < low) low = sched_cursor[c] / 512;
+    end
+    return low;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_valid <= 1'b0;
+      dispatch <= '0;
+      foreach (sched_enabled[c]) begin
+        sched_enabled[c] = 0;
+        sched_waiting[c] = 0;
+        sched_resume[c]  = 0;
+        sched_flight[c]  = 0;
+        sched_cursor[c]  = 0;
+        update_events[c] = 0;
+        start_events[c]  = 0;
+        stop_events[c]   = 0;
+      end
+    end else begin
+      automatic longint low_before = slowest_block();
+      if (event_valid) begin
+        automatic int c = int'(ctx_event.ctx);
+        case (ctx_event.kind)
+          CtxStart: begin
+            sched_enabled[c] = 1;
+            sched_waiting[c] = 0;
+            sched_resume[c]  = 0;
+            sched_cursor[c]  = longint'(ctx_event.block) * 512;
+            start_events[c]++;
+          end
+          CtxStop: begin
+            sched_enabled[c] = 0;
+            sched_waiting[c] = 0;
+            stop_events[c]++;
+          end
+          default: begin
+            if (!sched_waiting[c]) fail($sformatf("update event for context %0d not waiting", c));
+            sched_waiting[c] = 0;
+            update_events[c]++;
+          end
+        endcase
+      end
+      if (done_valid) begin
+        automatic int c = int'(done.ctx);
+        if (!sched_flight[c]) fail($sformatf("done for context %0d without a pass", c));
+        sched_flight[c] = 0;
+        if (sched_enabled[c]) begin
+          if (done.stopped) begin
+            sched_enabled[c] = 0;
+          end else begin
+            sched_cursor[c]  = longint'({done.block, done.offset});
+            sched_waiting[c] = done.wait_update;
+            sched_resume[c]  = done.wait_update;
+          end
+        end
+      end
+      if (dispatch_valid && dispatch_ready) begin
+        sched_flight[int'(dispatch.ctx)] = 1;
+      end
+      if (!(dispatch_valid && !dispatch_ready)) begin
+        automatic int c = pick_context();
+        if (c >= 0) begin
+          dispatch_valid <= 1'b1;
+          dispatch.ctx <= context_t'(c);
+          dispatch.block <= block_num_t'(sched_cursor[c] / 512);
+          dispatch.offset <= block_offset_t'(sched_cursor[c] % 512);
+          dispatch.resume <= sched_resume[c];
+        end else begin
+          dispatch_valid <= 1'b0;
+        end
+      end
+      if (slowest_block() > low_before) begin
+        for (longint b = low_before; b < slowest_block(); b++) block_done_cycle[b] = cycle;
+      end
+    end
+  end
+
+  // CHANNEL MODELS
+  chan_model models[Contexts][$];  // tracks of each context, oldest first
+  bit hold_update[Contexts];
+  loop_update_t held_update[Contexts][$];
+
+  // LOOP MODEL AND DUMP CHECK
+  typedef struct {
+    longint       due;
+    loop_update_t update;
+  } pending_update_t;
+
+  pending_update_t loop_queue[$];
+  int dumps_seen[Contexts];
+
+  function automatic bit dump_equal(dump_t a, dump_t b);
+    return a == b;
+  endfunction
+
+  task automatic check_dump(dump_t d);
+    int c = int'(d.channel) - Lane * Contexts;
+    chan_model m;
+    dump_t expected;
+    if (c < 0 || c >= Contexts) begin
+      fail($sformatf("dump for channel %0d", d.channel));
+      return;
+    end
+    m = null;
+    foreach (models[c][t]) begin
+      if (models[c][t].dumps.size() != 0 && int'(models[c][t].dumps[0].generation) == int'(d.generation)) begin
+        m = models[c][t];
+        break;
+      end
+    end
+    if (m == null) begin
+      fail($sformatf(
+           "unexpected dump of channel %0d at %0d gen %0d", d.channel, d.index, d.generation));
+      return;
+    end
+    if (m.dumps.size() == 0) begin
+      fail($sformatf("unexpected dump of channel %0d at %0d", d.channel, d.index));
+      return;
+    end
+    expected = m.dumps.pop_front();
+    checks++;
+    dumps_seen[c]++;
+    if (!dump_equal(d, expected)) begin
+      fail($sformatf(
+           "dump of channel %0d: expected index %0d count %0d gen %0d mode %0d epoch %0d flags %h acc %h, seen index %0d count %0d gen %0d mode %0d epoch %0d flags %h acc %h",
+           c,
+           expected.index,
+           expected.dump_count,
+           expected.generation,
+           expected.mode,
+           expected.code_epoch,
+           expected.flags,
+           expected.acc,
+           d.index,
+           d.dump_count,
+           d.generation,
+           d.mode,
+           d.code_epoch,
+           d.flags,
+           d.acc
+           ));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+      update <= '0;
+      dump_ready <= 1'b0;
+      loop_queue.delete();
+    end else begin
+      if (dump_valid && dump_ready) begin
+        check_dump(dump);
+        if (dump.mode != ModeVector) begin
+          pending_update_t p;
+          automatic int c = int'(dump.channel) - Lane * Contexts;
+          p.due = cycle + longint'(loop_delay);
+          p.update.channel = dump.channel;
+          p.update.generation = dump.generation;
+          p.update.carr_correction =
+              update_carr(int'(dump.channel), int'(dump.generation), int'(dump.dump_count));
+          p.update.code_correction =
+              update_code(int'(dump.channel), int'(dump.generation), int'(dump.dump_count));
+          if (hold_update[c]) held_update[c].push_back(p.update);
+          else loop_queue.push_back(p);
+        end
+      end
+      dump_ready <= ($urandom_range(99) < ready_percent);
+      if (loop_queue.size() != 0 && loop_queue[0].due <= cycle) begin
+        update_valid <= 1'b1;
+        update <= loop_queue[0].update;
+        void'(loop_queue.pop_front());
+      end else begin
+        update_valid <= 1'b0;
+      end
+    end
+  end
+
+  // HOST: COMMITS
+  chan_commit_t commit_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_valid <= 1'b0;
+      commit <= '0;
+    end else begin
+      if (commit_valid && commit_ready) begin
+        void'(commit_queue.pop_front());
+      end
+      if (commit_queue.size() != 0) begin
+        commit_valid <= 1'b1;
+        commit <= commit_queue[0];
+      end else begin
+        commit_valid <= 1'b0;
+      end
+    end
+  end
+
+  // HOST: COMMANDS
+  // Each channel keeps at most two commands without a status, as the command queue does.
+  typedef struct {
+    nco_cmd_t cmd;
+    longint   after_block;  // sent once the context's cursor is past this block, -1 at once
+  } host_cmd_t;
+
+  host_cmd_t host_cmds[$];
+  int outstanding[128];
+  cmd_status_t expected_status[string];
+
+  function automatic string status_key(int channel, int tag);
+    return $sformatf("%0d/%0d", channel, tag);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      cmd <= '0;
+      status_ready <= 1'b0;
+      foreach (outstanding[i]) outstanding[i] = 0;
+    end else begin
+      if (status_valid && status_ready) begin
+        automatic string key = status_key(int'(status.channel), int'(status.tag));
+        checks++;
+        outstanding[int'(status.channel)]--;
+        if (!expected_status.exists(key)) begin
+          fail($sformatf("unexpected status %s %0d", key, status.status));
+        end else begin
+          if (expected_status[key] != status) begin
+            fail($sformatf(
+                 "status %s: expected %s at %0d, seen %s at %0d",
+                 key,
+                 expected_status[key].status.name(),
+                 expected_status[key].index,
+                 status.status.name(),
+                 status.index
+                 ));
+          end
+          expected_status.delete(key);
+        end
+      end
+      status_ready <= ($urandom_range(99) < ready_percent);
+      if (cmd_valid && cmd_ready) begin
+        outstanding[int'(cmd.channel)]++;
+        cmd_valid <= 1'b0;
+      end else if (!cmd_valid) begin
+        for (int i = 0; i < host_cmds.size(); i++) begin
+          automatic int ch = int'(host_cmds[i].cmd.channel);
+          automatic int c = ch - Lane * Contexts;
+          automatic bit earlier = 0;
+          for (int j = 0; j < i; j++) begin
+            if (host_cmds[j].cmd.channel == host_cmds[i].cmd.channel) earlier = 1;
+          end
+          if (earlier || outstanding[ch] >= 2) continue;
+          if (c >= 0 && c < Contexts && models[c].size() != 0 && !sched_enabled[c]) continue;
+          if (host_cmds[i].after_block >= 0 &&
+              (c < 0 || c >= Contexts || sched_cursor[c] / 512 <= host_cmds[i].after_block))
+            continue;
+          cmd_valid <= 1'b1;
+          cmd <= host_cmds[i].cmd;
+          host_cmds.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // EPOCH AND LATCHES
+  lane_epoch_t epoch_queue[$];
+  epoch_latch_t expected_latch[int];  // by channel
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_valid <= 1'b0;
+      epoch <= '0;
+      latch_ready <= 1'b0;
+    end else begin
+      if (epoch_valid && epoch_ready) void'(epoch_queue.pop_front());
+      if (epoch_queue.size() != 0) begin
+        epoch_valid <= 1'b1;
+        epoch <= epoch_queue[0];
+      end else begin
+        epoch_valid <= 1'b0;
+      end
+      if (latch_valid && latch_ready) begin
+        automatic int ch = int'(latch.channel);
+        checks++;
+        if (!expected_latch.exists(ch)) begin
+          fail($sformatf("unexpected latch of channel %0d kind %s", ch, latch.kind.name()));
+        end else begin
+          if (expected_latch[ch] != latch) begin
+            fail($sformatf(
+                 "latch of channel %0d: expected kind %s F %h K %0d E %0d P %h W %0d count %0d flags %h, seen kind %s F %h K %0d E %0d P %h W %0d count %0d flags %h",
+                 ch,
+                 expected_latch[ch].kind.name(),
+                 expected_latch[ch].code_frac,
+                 expected_latch[ch].code_chip,
+                 expected_latch[ch].code_epoch,
+                 expected_latch[ch].carr_phase,
+                 expected_latch[ch].carr_whole,
+                 expected_latch[ch].dump_count,
+                 expected_latch[ch].flags,
+                 latch.kind.name(),
+                 latch.code_frac,
+                 latch.code_chip,
+                 latch.code_epoch,
+                 latch.carr_phase,
+                 latch.carr_whole,
+                 latch.dump_count,
+                 latch.flags
+                 ));
+          end
+          expected_latch.delete(ch);
+        end
+      end
+      latch_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // CONFIGURATION HELPERS
+  function automatic code_cfg_t ca_code(int prn);
+    int tap_a[8] = '{2, 3, 4, 5, 1, 2, 1, 2};
+    int tap_b[8] = '{6, 7, 8, 9, 9, 10, 8, 9};
+    code_cfg_t c = '0;
+    c.source = CodeLfsr;
+    c.g1_feedback = 14'h0204;
+    c.g1_output = 14'h0200;
+    c.g1_init = 14'h03FF;
+    c.g2_feedback = 14'h03A6;
+    c.g2_output = LfsrWidth'((1 << (tap_a[prn-1] - 1)) | (1 << (tap_b[prn-1] - 1)));
+    c.g2_init = 14'h03FF;
+    c.length = 16'd1023;
+    return c;
+  endfunction
+
+  function automatic code_cfg_t short_code(int variant);
+    code_cfg_t c = '0;
+    c.source = CodeLfsr;
+    c.g1_feedback = 14'h0044;
+    c.g1_output = 14'h0040;
+    c.g1_init = 14'h007F;
+    c.g2_feedback = 14'h0047;
+    c.g2_output = LfsrWidth'(14'h0040 | (14'h1 << (variant % 6)));
+    c.g2_init = LfsrWidth'(14'h0055 + variant);
+    c.length = 16'd127;
+    return c;
+  endfunction
+
+  function automatic code_cfg_t memory_code();
+    code_cfg_t c = '0;
+    c.source = CodeMemory;
+    c.memory_base = 12'd100;
+    c.length = 16'd200;
+    c.secondary_base = 12'd300;
+    c.secondary_length = 16'd5;
+    c.subcarrier = 16'h00FF;
+    return c;
+  endfunction
+
+  function automatic chan_cfg_t make_cfg(code_cfg_t code, chan_mode_e mode, longint start_block,
+                                         real chips_per_sample, real cycles_per_sample, int chip,
+                                         int first_dump, int periods, int variant);
+    chan_cfg_t c = '0;
+    int base[Taps] = '{-64, -32, 0, 32, 64, 240};
+    c.code = code;
+    for (int t = 0; t < Taps; t++) begin
+      c.tap_offset[t] = tap_offset_t'(base[t] + ((variant % 3) - 1) * 8);
+    end
+    if (variant % 4 == 1) c.tap_offset[0] = -10'sd256;
+    if (variant % 4 == 2) c.tap_offset[5] = 10'sd256;
+    c.mode = mode;
+    c.int_periods = 8'(periods);
+    c.first_dump_epoch = 32'(first_dump);
+    c.carr_step = 32'(longint'(cycles_per_sample * 4294967296.0));
+    c.carr_phase = 32'(mix(64'(variant) + 77));
+    c.code_step = 48'(longint'(chips_per_sample * 281474976710656.0));
+    c.code_frac = 48'(mix(64'(variant) + 99));
+    c.code_chip = 16'(chip);
+    c.secondary_index = (code.secondary_length == 0) ? '0 : 16'(variant % int'(code.secondary_length));
+    c.start_block = block_num_t'(start_block);
+    return c;
+  endfunction
+
+  function automatic nco_cmd_t make_cmd(int ch, int tag, longint index);
+    nco_cmd_t c = '0;
+    c.channel = channel_t'(ch);
+    c.tag = 16'(tag);
+    c.index = sample_index_t'(index);
+    return c;
+  endfunction
+
+  // Starts a track of a context: the reference, the commit and the expected statuses.
+  function automatic chan_model add_track(int ctx, int generation, chan_cfg_t cfg);
+    chan_model m = new(Lane * Contexts + ctx, generation, cfg);
+    chan_commit_t c;
+    models[ctx].push_back(m);
+    c.channel = channel_t'(Lane * Contexts + ctx);
+    c.action = CommitStart;
+    c.cfg = m.start_cfg();
+    commit_queue.push_back(c);
+    return m;
+  endfunction
+
+  function automatic void queue_command(chan_model m, nco_cmd_t c, expect_e kind,
+                                        longint after_block);
+    host_cmd_t h;
+    m.add_command(c, kind);
+    h.cmd = c;
+    h.after_block = after_block;
+    host_cmds.push_back(h);
+  endfunction
+
+  function automatic void expect_statuses(chan_model m);
+    foreach (m.statuses[i]) begin
+      expected_status[status_key(int'(m.statuses[i].channel), int'(m.statuses[i].tag))] =
+          m.statuses[i];
+    end
+  endfunction
+
+  // Finds the sample of the first dump of a configuration, with no commands.
+  function automatic longint first_dump_sample(int ctx, chan_cfg_t cfg);
+    chan_model dry = new(Lane * Contexts + ctx, 0, cfg);
+    dry.run(end_block * 512);
+    return (dry.dump_samples.size() != 0) ? dry.dump_samples[0] : -1;
+  endfunction
+
+  function automatic chan_model dry_run(int ctx, chan_cfg_t cfg);
+    chan_model dry = new(Lane * Contexts + ctx, 0, cfg);
+    dry.run(end_block * 512);
+    return dry;
+  endfunction
+
+  // RUN
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    time_lost <= 1'b0;
+    foreach (models[c]) begin
+      models[c].delete();
+      hold_update[c] = 0;
+      held_update[c].delete();
+      dumps_seen[c] = 0;
+    end
+    commit_queue.delete();
+    host_cmds.delete();
+    expected_status.delete();
+    expected_latch.delete();
+    epoch_queue.delete();
+    block_done_cycle.delete();
+    background = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    scenario_start = cycle;
+  endtask
+
+  int background;  // scenario processes still running
+
+  function automatic bit all_done();
+    if (background != 0) return 0;
+    for (int c = 0; c < Contexts; c++) begin
+      if (sched_flight[c]) return 0;
+      if (sched_enabled[c] && sched_cursor[c] / 512 < end_block) return 0;
+      foreach (models[c][t]) begin
+        if (models[c][t].dumps.size() != 0 && !models[c][t].truncated) return 0;
+      end
+    end
+    return (expected_status.num() == 0) && (expected_latch.num() == 0) && commit_queue.size() == 0 &&
+        host_cmds.size() == 0 && loop_queue.size() == 0;
+  endfunction
+
+  task automatic wait_done(string name);
+    while (!all_done()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (dump_valid || status_valid || latch_valid) fail($sformatf("%s: output left over", name));
+    foreach (models[c]) begin
+      foreach (models[c][t]) begin
+        if (models[c][t].dumps.size() != 0 && !models[c][t].truncated) begin
+          fail($sformatf("%s: channel %0d missing %0d dumps", name, c, models[c][t].dumps.size()));
+        end
+      end
+    end
+    $display("%s: %0d cycles, %0d checks so far", name, cycle - scenario_start, checks);
+  endtask
+
+  // SCENARIO: ONE CONTEXT
+  // Commands at even and odd samples mid-block, and one on the sample of a dump.
+  task automatic scenario_single();
+    chan_cfg_t cfg;
+    chan_model m;
+    longint dump_at;
+    nco_cmd_t c;
+    reset_all();
+    end_block = 30;
+    ready_percent = 80;
+    ring_delay_max = 3;
+    loop_delay = 40;
+    cfg = make_cfg(short_code(1), ModeScalar, 1, 0.2, 0.013, 40, 2, 1, 1);
+    dump_at = first_dump_sample(0, cfg);
+    m = add_track(0, 1, cfg);
+    c = make_cmd(0, 1, 512 * 2 + 100);
+    c.set_carr_step = 1'b1;
+    c.carr_step = 32'sd50000000;
+    c.carr_adjust = 32'sd123456789;
+    queue_command(m, c, ExpectApplied, -1);
+    c = make_cmd(0, 2, 512 * 2 + 301);
+    c.code_adjust = 51'(OneChip / 3);
+    c.set_code_step = 1'b1;
+    c.code_step = 48'(QuarterChip - 5);
+    queue_command(m, c, ExpectApplied, -1);
+    c = make_cmd(0, 3, dump_at + 2048);
+    c.code_adjust = -51'(OneChip / 2);
+    c.carr_adjust = -32'sd2000000000;
+    queue_command(m, c, ExpectApplied, -1);
+    m.run(end_block * 512);
+    begin
+      // a command on the sample of a later dump
+      longint later = m.dump_samples[2];
+      chan_model m2;
+      models[0].delete();
+      commit_queue.delete();
+      host_cmds.delete();
+      m2 = add_track(0, 1, cfg);
+      foreach (m.cmds[i]) queue_command(m2, m.cmds[i].cmd, ExpectApplied, -1);
+      c = make_cmd(0, 4, later);
+      c.set_carr_step = 1'b1;
+      c.carr_step = -32'sd40000000;
+      c.code_adjust = 51'(OneChip / 4);
+      queue_command(m2, c, ExpectApplied, -1);
+      m2.run(end_block * 512);
+      if (m2.dump_samples[2] != later) fail("scenario single: the command moved the dump");
+      expect_statuses(m2);
+    end
+    wait_done("single");
+  endtask
+
+  // SCENARIO: TWELVE CONTEXTS
+  task automatic scenario_twelve();
+    chan_model m[Contexts];
+    chan_cfg_t cfg;
+    nco_cmd_t c;
+    longint epoch_sample;
+    int tag = 100;
+    reset_all();
+    end_block = 24;
+    ready_percent = 70;
+    ring_delay_max = 4;
+    loop_delay = 120;
+    epoch_sample = 512 * 14 + 77;
+    ring_cfg::gap_block = 9;
+    ring_cfg::blanked_block = 11;
+
+    // 0: scalar C/A, commands at even and odd samples
+    cfg = make_cfg(ca_code(1), ModeScalar, 0, 0.249, -0.021, 300, 1, 1, 0);
+    m[0] = add_track(0, 1, cfg);
+    c = make_cmd(0, tag++, 512 * 3 + 250);
+    c.carr_adjust = 32'sd1000;
+    c.code_adjust = -51'(OneChip + OneChip / 7);
+    queue_command(m[0], c, ExpectApplied, -1);
+    c = make_cmd(0, tag++, 512 * 3 + 251);
+    c.set_carr_step = 1'b1;
+    c.carr_step = 32'sd3000000;
+    queue_command(m[0], c, ExpectApplied, -1);
+
+    // 1 to 3: scalar short codes
+    for (int k = 1; k <= 3; k++) begin
+      cfg  = make_cfg(short_code(k), ModeScalar, k % 2, 0.18 + 0.02 * k, 0.01 * k, 10 * k, 1, k, k);
+      m[k] = add_track(k, 1, cfg);
+    end
+    c = make_cmd(2, tag++, 512 * 6 + 33);
+    c.code_adjust = 51'(2 * OneChip);
+    queue_command(m[2], c, ExpectApplied, -1);
+
+    // 4: hybrid
+    cfg = make_cfg(short_code(4), ModeHybrid, 0, 0.23, -0.03, 100, 1, 1, 4);
+    m[4] = add_track(4, 1, cfg);
+
+    // 5: vector, code stopped, two backward moves in one block: the second is rejected
+    cfg = make_cfg(short_code(5), ModeVector, 0, 0.0, 0.002, 60, 1, 1, 5);
+    m[5] = add_track(5, 1, cfg);
+    c = make_cmd(5, tag++, 512 * 4 + 10);
+    c.code_adjust = -51'(2 * OneChip);
+    queue_command(m[5], c, ExpectApplied, -1);
+    c = make_cmd(5, tag++, 512 * 4 + 13);
+    c.code_adjust = -51'(2 * OneChip);
+    queue_command(m[5], c, ExpectApplied, -1);
+    c = make_cmd(5, tag++, 512 * 5 + 1);
+    c.set_code_step = 1'b1;
+    c.code_step = 48'(QuarterChip / 2);
+    queue_command(m[5], c, ExpectApplied, -1);
+
+    // 6: vector, -1 chip just after a code epoch and +1 chip just before one
+    cfg = make_cfg(short_code(6), ModeVector, 0, 0.2, 0.004, 5, 1, 2, 6);
+    begin
+      chan_model dry = dry_run(6, cfg);
+      m[6] = add_track(6, 1, cfg);
+      c = make_cmd(6, tag++, dry.epoch_samples[2] + 1);
+      c.code_adjust = -51'(OneChip);
+      queue_command(m[6], c, ExpectApplied, -1);
+      c = make_cmd(6, tag++, dry.epoch_samples[5] - 1);
+      c.code_adjust = 51'(OneChip);
+      queue_command(m[6], c, ExpectApplied, -1);
+    end
+
+    // 7: memory code with a secondary code and BOC subcarrier
+    cfg = make_cfg(memory_code(), ModeScalar, 1, 0.15, 0.05, 3, 1, 1, 7);
+    m[7] = add_track(7, 1, cfg);
+
+    // 8: scalar to vector mid-integration
+    cfg = make_cfg(short_code(8), ModeScalar, 0, 0.21, 0.0, 90, 1, 3, 8);
+    m[8] = add_track(8, 1, cfg);
+    c = make_cmd(8, tag++, 512 * 5 + 200);
+    c.set_mode = 1'b1;
+    c.mode = ModeVector;
+    queue_command(m[8], c, ExpectApplied, -1);
+
+    // 9: a late command, plus range and bad-channel rejections
+    cfg = make_cfg(short_code(9), ModeScalar, 0, 0.2, 0.01, 0, 1, 1, 9);
+    m[9] = add_track(9, 1, cfg);
+    c = make_cmd(9, tag++, 512 * 8 + 5);
+    c.carr_adjust = 32'sd77;
+    queue_command(m[9], c, ExpectLate, 8);
+    c = make_cmd(9, tag++, 512 * 20 + 5);
+    c.code_adjust = 51'(2 * OneChip + 1);
+    queue_command(m[9], c, ExpectRange, -1);
+    begin
+      nco_cmd_t  bad = make_cmd(40, tag++, 512 * 20);
+      host_cmd_t h;
+      h.cmd = bad;
+      h.after_block = -1;
+      host_cmds.push_back(h);
+      expected_status[status_key(40, int'(bad.tag))] = m[9].status_of(bad, CmdBadChannel);
+    end
+
+    // 10: stop and restart between a dump and its update
+    cfg = make_cfg(short_code(10), ModeScalar, 0, 0.22, 0.02, 50, 1, 1, 10);
+    begin
+      longint first = first_dump_sample(10, cfg);
+      longint restart = first / 512 + 3;
+      chan_cfg_t cfg2 = make_cfg(short_code(3), ModeScalar, restart, 0.19, -0.01, 20, 1, 1, 11);
+      m[10] = add_track(10, 1, cfg);
+      c = make_cmd(10, tag++, first - 3);
+      c.carr_adjust = 32'sd5555;
+      queue_command(m[10], c, ExpectApplied, -1);
+      c = make_cmd(10, tag++, first + 700);
+      c.carr_adjust = 32'sd6666;
+      queue_command(m[10], c, ExpectFlushed, -1);
+      m[10].run(first + 1);
+      hold_update[10] = 1;
+      begin
+        chan_model track2 = new(Lane * Contexts + 10, 3, cfg2);
+        models[10].push_back(track2);
+      end
+      m[10].epoch_index = -1;
+    end
+
+    // 11: never started
+    c = make_cmd(11, tag++, 512 * 3);
+    begin
+      host_cmd_t h;
+      h.cmd = c;
+      h.after_block = -1;
+      host_cmds.push_back(h);
+      expected_status[status_key(11, int'(c.tag))] = m[9].status_of(c, CmdStopped);
+    end
+
+    // epoch and the references
+    for (int k = 0; k < Contexts; k++) begin
+      if (k == 10) begin
+        expect_statuses(m[10]);
+        continue;
+      end
+      if (k == 11) continue;
+      m[k].epoch_index  = epoch_sample;
+      m[k].epoch_number = 32'd7;
+      m[k].run(end_block * 512);
+      expect_statuses(m[k]);
+      if (m[k].latches.size() == 1) expected_latch[Lane*Contexts+k] = m[k].latches[0];
+    end
+    begin
+      epoch_latch_t a = '0;
+      a.channel = channel_t'(Lane * Contexts + 11);
+      a.kind = LatchDisabled;
+      a.epoch = 32'd7;
+      a.index = sample_index_t'(epoch_sample);
+      expected_latch[Lane*Contexts+11] = a;
+      a.channel = channel_t'(Lane * Contexts + 10);
+      expected_latch[Lane*Contexts+10] = a;
+    end
+
+    // the late command for context 9 must really fall in a loaded block
+    background = 2;
+    fork
+      begin
+        // the epoch once every context has started
+        while (commit_queue.size() > 1 || start_events[10] == 0) @(posedge clk);
+        repeat (200) @(posedge clk);
+        epoch_queue.push_back('{number: 32'd7, index: sample_index_t'(epoch_sample)});
+        background--;
+      end
+      begin
+        // stop and restart context 10 once its first pass waits for the update
+        chan_commit_t s;
+        while (!(sched_waiting[10] && !sched_flight[10])) @(posedge clk);
+        s.channel = channel_t'(Lane * Contexts + 10);
+        s.action = CommitStop;
+        s.cfg = '0;
+        commit_queue.push_back(s);
+        s.action = CommitStart;
+        s.cfg = models[10][1].start_cfg();
+        commit_queue.push_back(s);
+        while (commit_queue.size() != 0) @(posedge clk);
+        repeat (50) @(posedge clk);
+        // the stale update, which the lane must drop
+        foreach (held_update[10][i]) begin
+          pending_update_t p;
+          p.due = cycle;
+          p.update = held_update[10][i];
+          loop_queue.push_back(p);
+        end
+        held_update[10].delete();
+        hold_update[10] = 0;
+        models[10][1].run(end_block * 512);
+        expect_statuses(models[10][1]);
+        background--;
+      end
+    join_none
+    wait_done("twelve");
+    if (update_events[10] != models[10][1].dumps_total()) begin
+      fail($sformatf("context 10: %0d update events", update_events[10]));
+    end
+    if (start_events[10] != 2 || stop_events[10] != 1) fail("context 10: start and stop events");
+    ring_cfg::gap_block = -1;
+    ring_cfg::blanked_block = -1;
+  endtask
+
+  // SCENARIO: UPDATE COMMIT WHILE WAITING
+  // The commit ends the wait, the held loop update turns stale, and the resumed pass uses the new setup.
+  task automatic scenario_commit();
+    chan_model   m;
+    chan_cfg_t   cfg;
+    tap_offset_t taps[Taps] = '{-200, -100, 0, 100, 200, -256};
+    reset_all();
+    end_block = 16;
+    ready_percent = 90;
+    ring_delay_max = 2;
+    loop_delay = 30;
+    cfg = make_cfg(short_code(2), ModeScalar, 0, 0.21, 0.02, 17, 1, 1, 2);
+    m = add_track(0, 1, cfg);
+    m.commit_dump = 2;
+    m.commit_taps = taps;
+    m.commit_periods = 3;
+    m.run(end_block * 512);
+    cfg = make_cfg(short_code(5), ModeVector, 0, 0.24, 0.01, 70, 2, 2, 5);
+    m   = add_track(1, 1, cfg);
+    m.run(end_block * 512);
+    background = 1;
+    fork
+      begin
+        chan_commit_t u;
+        while (dumps_seen[0] < 1) @(posedge clk);
+        hold_update[0] = 1;
+        while (!(dumps_seen[0] == 2 && sched_waiting[0] && !sched_flight[0])) @(posedge clk);
+        u.channel = channel_t'(Lane * Contexts);
+        u.action = CommitUpdate;
+        u.cfg = models[0][0].start_cfg();
+        foreach (taps[t]) u.cfg.tap_offset[t] = taps[t];
+        u.cfg.int_periods = 8'd3;
+        commit_queue.push_back(u);
+        while (update_events[0] < 2) @(posedge clk);
+        hold_update[0] = 0;
+        foreach (held_update[0][i]) begin
+          pending_update_t p;
+          p.due = cycle;
+          p.update = held_update[0][i];
+          loop_queue.push_back(p);
+        end
+        held_update[0].delete();
+        background--;
+      end
+    join_none
+    wait_done("commit");
+    if (update_events[0] != models[0][0].dumps_total()) begin
+      fail($sformatf(
+           "commit: %0d update events for %0d dumps", update_events[0], models[0][0].dumps_total()
+           ));
+    end
+  endtask
+
+  // SCENARIO: TIME LOSS
+  // Every context stops with its waiting commands flushed and its epoch entry absent, then two restart.
+  task automatic scenario_loss();
+    chan_model m[6];
+    nco_cmd_t c;
+    longint epoch_sample = 512 * 20 + 3;
+    reset_all();
+    end_block = 22;
+    ready_percent = 85;
+    ring_delay_max = 3;
+    loop_delay = 50;
+    for (int k = 0; k < 6; k++) begin
+      chan_cfg_t cfg = make_cfg(
+          short_code(
+              k
+          ),
+          (k % 3 == 2) ? ModeVector : ModeScalar,
+          0,
+          0.2 + 0.005 * k,
+          0.01 * k,
+          13 * k,
+          1,
+          1,
+          k
+      );
+      m[k] = add_track(k, 1, cfg);
+      c = make_cmd(k, 200 + k, 512 * 21 + 7 * k);
+      c.carr_adjust = 32'sd99;
+      queue_command(m[k], c, ExpectFlushed, -1);
+      m[k].run(end_block * 512);
+      m[k].truncated = 1;
+      expect_statuses(m[k]);
+    end
+    for (int k = 0; k < Contexts; k++) begin
+      epoch_latch_t a = '0;
+      a.channel = channel_t'(Lane * Contexts + k);
+      a.kind = (k < 6) ? LatchStopped : LatchDisabled;
+      a.epoch = 32'd9;
+      a.index = sample_index_t'(epoch_sample);
+      expected_latch[Lane*Contexts+k] = a;
+    end
+    background = 1;
+    fork
+      begin
+        while (commit_queue.size() != 0 || start_events[5] == 0) @(posedge clk);
+        epoch_queue.push_back('{number: 32'd9, index: sample_index_t'(epoch_sample)});
+        while (slowest_block() < 5) @(posedge clk);
+        time_lost <= 1'b1;
+        @(posedge clk);
+        time_lost <= 1'b0;
+        for (int k = 0; k < 6; k++) begin
+          while (stop_events[k] == 0) @(posedge clk);
+        end
+        for (int k = 0; k < 6; k++) begin
+          while (sched_flight[k]) @(posedge clk);
+        end
+        repeat (100) @(posedge clk);
+        for (int k = 0; k < 2; k++) begin
+          chan_cfg_t cfg = make_cfg(short_code(k + 7), ModeScalar, 12, 0.19, 0.03, 40, 1, 1, k + 7);
+          chan_model r = add_track(k, 2, cfg);
+          r.run(end_block * 512);
+        end
+        background--;
+      end
+    join_none
+    wait_done("loss");
+    for (int k = 0; k < 6; k++) begin
+      if (stop_events[k] != 1)
+        fail($sformatf("loss: context %0d had %0d stop events", k, stop_events[k]));
+    end
+  endtask
+
+  // SCENARIO: RESET IN TRAFFIC
+  // A reset while passes run, with a commit and a command waiting in the first cycle after it, then an epoch
+  // that finds one context not started.
+  task automatic scenario_reset();
+    chan_model m[4];
+    chan_cfg_t cfg;
+    nco_cmd_t c;
+    longint epoch_sample = 512 * 4 + 301;
+    reset_all();
+    end_block = 40;
+    ready_percent = 90;
+    ring_delay_max = 2;
+    loop_delay = 40;
+    for (int k = 0; k < 4; k++) begin
+      cfg  = make_cfg(short_code(k), ModeScalar, 0, 0.2, 0.01, 5 * k, 1, 1, k);
+      m[k] = add_track(k, 1, cfg);
+      m[k].run(end_block * 512);
+      m[k].truncated = 1;
+    end
+    while (start_events[3] == 0 || slowest_block() < 3) @(posedge clk);
+    repeat ($urandom_range(200)) @(posedge clk);
+
+    // reset with everything in flight
+    rst_n <= 1'b0;
+    @(posedge clk);
+    foreach (models[k]) begin
+      models[k].delete();
+      hold_update[k] = 0;
+      held_update[k].delete();
+      dumps_seen[k] = 0;
+    end
+    commit_queue.delete();
+    host_cmds.delete();
+    expected_status.delete();
+    expected_latch.delete();
+    epoch_queue.delete();
+    block_done_cycle.delete();
+    end_block = 12;
+    for (int k = 0; k < 4; k++) begin
+      cfg = make_cfg(
+          short_code(
+              k + 3
+          ),
+          (k == 1) ? ModeHybrid : ModeScalar,
+          (k == 3) ? 6 : 0,
+          0.22,
+          -0.01,
+          7 * k,
+          1,
+          1,
+          k + 3
+      );
+      m[k] = add_track(k, 1, cfg);
+      if (k == 0) begin
+        c = make_cmd(0, 300, 512 * 2 + 17);
+        c.set_code_step = 1'b1;
+        c.code_step = 48'(QuarterChip / 3);
+        queue_command(m[0], c, ExpectApplied, -1);
+      end
+      if (k != 3) begin
+        m[k].epoch_index  = epoch_sample;
+        m[k].epoch_number = 32'd11;
+      end
+      m[k].run(end_block * 512);
+      expect_statuses(m[k]);
+      if (m[k].latches.size() == 1) expected_latch[Lane*Contexts+k] = m[k].latches[0];
+    end
+    for (int k = 3; k < Contexts; k++) begin
+      epoch_latch_t a = '0;
+      a.channel = channel_t'(Lane * Contexts + k);
+      a.kind = (k == 3) ? LatchNotStarted : LatchDisabled;
+      a.epoch = 32'd11;
+      a.index = sample_index_t'(epoch_sample);
+      expected_latch[Lane*Contexts+k] = a;
+    end
+    repeat (3) @(posedge clk);
+    if (dump_valid || status_valid || latch_valid || event_valid || done_valid)
+      fail("reset: output during reset");
+    if (commit_ready || cmd_ready || dispatch_ready || epoch_ready)
+      fail("reset: ready during reset");
+    rst_n <= 1'b1;
+    scenario_start = cycle;
+    background = 1;
+    fork
+      begin
+        while (start_events[3] == 0) @(posedge clk);
+        epoch_queue.push_back('{number: 32'd11, index: sample_index_t'(epoch_sample)});
+        background--;
+      end
+    join_none
+    wait_done("reset");
+  endtask
+
+  // SCENARIO: OVERRUN
+  // A context that reads an overrun block stops after that pass, with its dumps flagged and its commands flushed.
+  task automatic scenario_overrun();
+    chan_model m[3];
+    int expected_dumps[3];
+    longint epoch_sample = 512 * 6 + 100;
+    reset_all();
+    end_block = 10;
+    ready_percent = 90;
+    ring_delay_max = 2;
+    loop_delay = 40;
+    ring_cfg::overrun_block = 4;
+    for (int k = 0; k < 3; k++) begin
+      nco_cmd_t c;
+      chan_cfg_t cfg = make_cfg(
+          short_code(k + 1), (k == 2) ? ModeVector : ModeScalar, 0, 0.21, 0.01, 11 * k, 1, 1, k
+      );
+      m[k] = add_track(k, 1, cfg);
+      c = make_cmd(k, 400 + k, 512 * 8 + k);
+      c.carr_adjust = 32'sd5;
+      queue_command(m[k], c, ExpectFlushed, -1);
+      m[k].run(end_block * 512);
+      m[k].truncated = 1;
+      expect_statuses(m[k]);
+      expected_dumps[k] = 0;
+      foreach (m[k].dump_samples[i]) begin
+        if (m[k].dump_samples[i] < 512 * 4) begin
+          expected_dumps[k]++;
+        end else if (m[k].dump_samples[i] < 512 * 5) begin
+          expected_dumps[k]++;
+          if (k != 2) break;
+        end
+      end
+    end
+    for (int k = 0; k < Contexts; k++) begin
+      epoch_latch_t a = '0;
+      a.channel = channel_t'(Lane * Contexts + k);
+      a.kind = (k < 3) ? LatchStopped : LatchDisabled;
+      a.epoch = 32'd12;
+      a.index = sample_index_t'(epoch_sample);
+      expected_latch[Lane*Contexts+k] = a;
+    end
+    background = 1;
+    fork
+      begin
+        while (start_events[2] == 0) @(posedge clk);
+        epoch_queue.push_back('{number: 32'd12, index: sample_index_t'(epoch_sample)});
+        background--;
+      end
+    join_none
+    wait_done("overrun");
+    for (int k = 0; k < 3; k++) begin
+      checks++;
+      if (dumps_seen[k] != expected_dumps[k]) begin
+        fail(
+            $sformatf(
+            "overrun: context %0d gave %0d dumps, expected %0d", k, dumps_seen[k], expected_dumps[k]
+            ));
+      end
+      if (sched_enabled[k]) fail($sformatf("overrun: context %0d still enabled", k));
+    end
+    ring_cfg::overrun_block = -1;
+  endtask
+
+  // SCENARIO: ORDINARY BLOCKS
+  // Twelve contexts that do not dump, for the per-pass overhead of a plain block.
+  task automatic scenario_ordinary();
+    longint cycles;
+    real per_block;
+    reset_all();
+    end_block = 20;
+    ready_percent = 100;
+    ring_delay_max = 0;
+    loop_delay = 64;
+    for (int k = 0; k < Contexts; k++) begin
+      chan_cfg_t cfg = make_cfg(short_code(k), ModeScalar, 0, 0.2, 0.01 * k, 9 * k + 3, 1000, 1, k);
+      void'(add_track(k, 1, cfg));
+      models[k][0].run(end_block * 512);
+      if (models[k][0].dumps.size() != 0) fail("ordinary: no dump expected");
+    end
+    wait_done("ordinary");
+    cycles = block_done_cycle[16] - block_done_cycle[4];
+    per_block = real'(cycles) / 12.0;
+    $display("ordinary: %0.1f cycles per block period with twelve contexts and no dump", per_block);
+    checks++;
+    if (per_block > 3840.0)
+      fail($sformatf("ordinary: %0.1f cycles per block exceeds 3840", per_block));
+  endtask
+
+  // SCENARIO: BUDGET
+  // Twelve scalar contexts with a one-block code period, so every context dumps in every block.
+  task automatic scenario_budget();
+    longint cycles;
+    real per_block;
+    reset_all();
+    end_block = 26;
+    ready_percent = 100;
+    ring_delay_max = 0;
+    loop_delay = 64;
+    for (int k = 0; k < Contexts; k++) begin
+      chan_cfg_t cfg = make_cfg(
+          short_code(k), ModeScalar, 0, 127.0 / 512.0, 0.01 * k, 9 * k + 3, 1, 1, k
+      );
+      cfg.code_step = 48'(127) << 39;
+      void'(add_track(k, 1, cfg));
+      models[k][0].run(end_block * 512);
+      if (models[k][0].dumps.size() != end_block) fail("budget: one dump per block expected");
+    end
+    wait_done("budget");
+    cycles = block_done_cycle[22] - block_done_cycle[6];
+    per_block = real'(cycles) / 16.0;
+    $display(
+        "budget: %0.1f cycles per block period with twelve contexts dumping in every block (limit 3840)",
+        per_block);
+    checks++;
+    if (per_block > 3840.0)
+      fail($sformatf("budget: %0.1f cycles per block exceeds 3840", per_block));
+  endtask
+
+  initial begin
+    int unsigned seed = 32'd20240611;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    ready_percent = 100;
+    ring_delay_max = 0;
+    loop_delay = 10;
+    end_block = 0;
+    time_lost = 1'b0;
+    scenario_single();
+    scenario_twelve();
+    scenario_commit();
+    scenario_loss();
+    scenario_reset();
+    scenario_overrun();
+    scenario_ordinary();
+    scenario_budget();
+    if (errors == 0 && checks > 0) begin
+      $display("%0d checks", checks);
+      $display("PASS");
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

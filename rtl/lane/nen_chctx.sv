@@ -1,0 +1,868 @@
+// Context RAM of one lane with its arbiter: pass loads and writebacks, commits, command inserts and loop updates.
+module nen_chctx
+  import nen_pkg::*;
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
+    parameter int unsigned LANE = 0,
+    parameter type fill_req_t = code_fill_req_t,
+    parameter type fill_rsp_t = code_fill_rsp_t
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    // scheduler
+    input  logic           dispatch_valid_i,
+    output logic           dispatch_ready_o,
+    input  pass_dispatch_t dispatch_i,
+    output logic           done_valid_o,
+    output pass_done_t     done_o,
+    output logic           event_valid_o,
+    output ctx_event_t     event_o,
+    // host, loop and time base
+    input  logic           cmd_valid_i,
+    output logic           cmd_ready_o,
+    input  nco_cmd_t       cmd_i,
+    output logic           status_valid_o,
+    input  logic           status_ready_i,
+    output cmd_status_t    status_o,
+    input  logic           update_valid_i,
+    input  loop_update_t   update_i,
+    input  logic           commit_valid_i,
+    output logic           commit_ready_o,
+    input  chan_commit_t   commit_i,
+    input  logic           epoch_valid_i,
+    output logic           epoch_ready_o,
+    input  lane_epoch_t    epoch_i,
+    output logic           absent_valid_o,
+    input  logic           absent_ready_i,
+    output epoch_latch_t   absent_o,
+    input  logic           time_lost_i,
+    // datapath
+    input  logic           stop_valid_i,      // a pass stopped at a dump
+    input  context_t       stop_ctx_i,
+    output logic           pass_valid_o,
+    input  logic           pass_ready_i,
+    output lane_pass_t     pass_o,
+    input  logic           final_valid_i,
+    output logic           final_ready_o,
+    input  lane_final_t    final_i,
+    // code generator
+    output logic           fill_valid_o,
+    input  logic           fill_ready_i,
+    output fill_req_t      fill_o,
+    input  logic           chips_valid_i,
+    output logic           chips_ready_o,
+    input  fill_rsp_t      chips_i
+);
+
+  localparam int unsigned Contexts = CFG.contexts_per_lane;
+  localparam int unsigned RamWords = Contexts * LaneContextWords;
+  localparam int unsigned AddrWidth = $clog2(RamWords);
+  localparam int unsigned RamWidth = 256;
+  localparam int unsigned FirstChannel = LANE * Contexts;
+
+  typedef logic [LaneWordWidth-1:0] word_t;
+  typedef logic [RamWidth-1:0] ram_word_t;
+
+  function automatic logic [AddrWidth-1:0] ram_addr(word_t word, context_t ctx);
+    return AddrWidth'(word) * AddrWidth'(Contexts) + AddrWidth'(ctx);
+  endfunction
+
+  // CHANNEL DECODE
+  function automatic logic on_lane(channel_t channel);
+    return (32'(channel) - FirstChannel) < Contexts;
+  endfunction
+
+  function automatic context_t to_ctx(channel_t channel);
+    return context_t'(channel - channel_t'(FirstChannel));
+  endfunction
+
+  // PER-CONTEXT CONTROL
+  // These stay in flops because an epoch compares every cursor in one cycle.
+  logic [Contexts-1:0] enabled_q;
+  logic [Contexts-1:0] lost_q;  // stopped by the lane, not the host
+  logic [Contexts-1:0] waiting_q;  // waits for a loop update
+  logic [Contexts-1:0] resume_q;  // next pass resumes after a dump
+  logic [Contexts-1:0] in_flight_q;
+  logic [Contexts-1:0] update_pending_q;
+  logic [Contexts-1:0] ran_q;  // a pass was loaded since the start
+  logic [Contexts-1:0] slot0_q;
+  logic [Contexts-1:0] slot1_q;
+  logic [Contexts-1:0] early_q;  // update written while its pass was in flight
+  logic [Contexts-1:0] notify_q;  // update event still to send
+  channel_gen_t generation_q[Contexts];
+  sample_index_t cursor_q[Contexts];  // next sample whose latch is not taken
+
+  // OUT OF RESET
+  // Inputs are refused until the cycle after the reset ends.
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // ARBITER
+  logic req_update;
+  logic req_notify;
+  logic req_flush;
+  logic req_loss;
+  logic req_close;
+  logic req_write;
+  logic req_epoch;
+  logic req_load;
+  logic req_skip;
+  logic req_commit;
+  logic req_insert;
+  logic grant_update;
+  logic grant_notify;
+  logic grant_flush;
+  logic grant_loss;
+  logic grant_close;
+  logic grant_write;
+  logic grant_epoch;
+  logic grant_load;
+  logic grant_skip;
+  logic grant_commit;
+  logic grant_insert;
+
+  logic [10:0] requests;
+  logic [10:0] grants;
+
+  // Fixed priority, the loop update first.
+  assign requests = {
+    req_insert,
+    req_commit,
+    req_skip,
+    req_load,
+    req_epoch,
+    req_write,
+    req_close,
+    req_loss,
+    req_flush,
+    req_notify,
+    req_update
+  };
+  assign grants = requests & (~requests + 11'd1);
+  assign {grant_insert, grant_commit, grant_skip, grant_load, grant_epoch, grant_write, grant_close,
+          grant_loss, grant_flush, grant_notify, grant_update} = grants;
+
+  // WRITEBACK SIGNALS
+  logic                        wb_write_req;
+  word_t                       wb_write_word;
+  ram_word_t                   wb_write_data;
+  logic                        wb_close_req;
+  logic                        wb_close_start;
+  /* verilator lint_off UNUSEDSIGNAL */  // the code configuration stays in the writeback
+  lane_final_t                 wb_close;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        wb_start;
+  logic                        wb_final_ready;
+  logic                        close_pass;
+  logic                        close_alive;  // the pass belongs to an enabled context
+  logic                        close_stop;  // an overrun stops the context
+
+  // STATUS SIGNALS
+  logic                        stage_empty;
+  logic                        flush_idle;
+  logic                        flush_slot;
+  context_t                    flush_ctx_q;
+  logic        [          1:0] flush_slots;  // slots a grant returns as flushed
+  context_t                    flush_ctx;
+  logic        [          1:0] new_count;
+  cmd_status_t [          1:0] new_status;
+
+  // RAM
+  logic                        ram_req;
+  logic                        ram_we;
+  logic        [AddrWidth-1:0] ram_addr_sel;
+  ram_word_t                   ram_wdata;
+  ram_word_t                   ram_rdata;
+
+  nen_ram_sp #(
+      .WORDS (RamWords),
+      .data_t(ram_word_t)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr_sel),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // LOOP UPDATE
+  // Registered on arrival and granted in the next cycle at top priority, so it is never refused.
+  logic         update_valid_q;
+  loop_update_t update_q;
+  context_t     update_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+      update_q <= '0;
+    end else begin
+      update_valid_q <= update_valid_i;
+      if (update_valid_i) begin
+        update_q <= update_i;
+      end
+    end
+  end
+
+  assign update_ctx = to_ctx(update_q.channel);
+  assign req_update = update_valid_q && on_lane(
+      update_q.channel
+  ) && enabled_q[update_ctx] && waiting_q[update_ctx] &&
+      (update_q.generation == generation_q[update_ctx]);
+
+  // DEFERRED UPDATE EVENT
+  // An update that overtakes the writeback of its pass is announced after the pass's done.
+  context_t notify_ctx;
+
+  always_comb begin
+    notify_ctx = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (notify_q[c]) begin
+        notify_ctx = context_t'(c);
+      end
+    end
+  end
+
+  assign req_notify = (notify_q != '0);
+
+  // TIME LOSS
+  logic     [Contexts-1:0] loss_q;
+  context_t                loss_ctx;
+
+  always_comb begin
+    loss_ctx = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (loss_q[c]) begin
+        loss_ctx = context_t'(c);
+      end
+    end
+  end
+
+  assign req_loss = (loss_q != '0) && stage_empty && flush_idle;
+
+  // COMMIT
+  logic         commit_valid_q;
+  chan_commit_t commit_q;
+  context_t     commit_ctx;
+  logic         commit_here;
+  logic         wb_idle;
+
+  assign commit_ctx = to_ctx(commit_q.channel);
+  assign commit_here = on_lane(commit_q.channel);
+  assign commit_ready_o = live_q && !commit_valid_q;
+  assign req_commit = commit_valid_q && stage_empty && flush_idle &&
+      (!commit_here || (!in_flight_q[commit_ctx] &&
+      (commit_q.action != CommitStart || wb_idle)));
+
+  // COMMAND INSERT
+  logic     cmd_valid_q;
+  nco_cmd_t cmd_q;
+  context_t cmd_ctx;
+  logic     cmd_here;
+  logic     cmd_range_bad;
+  logic     cmd_late;
+  logic     cmd_needs_slot;
+  logic     cmd_slot;
+  localparam logic signed [CodeAdjWidth-1:0] AdjustLimit = CodeAdjWidth'(64'd1 << 49);
+
+  assign cmd_ctx = to_ctx(cmd_q.channel);
+  assign cmd_here = on_lane(cmd_q.channel);
+  assign cmd_range_bad = (cmd_q.code_adjust > AdjustLimit) || (cmd_q.code_adjust < -AdjustLimit);
+  assign cmd_late = (cmd_q.index < cursor_q[cmd_ctx]) ||
+      (resume_q[cmd_ctx] && (cmd_q.index == cursor_q[cmd_ctx]));
+  assign cmd_needs_slot = cmd_here && enabled_q[cmd_ctx] && !cmd_range_bad && !cmd_late;
+  assign cmd_slot = slot0_q[cmd_ctx];
+  assign cmd_ready_o = live_q && !cmd_valid_q;
+  assign req_insert = cmd_valid_q && stage_empty && flush_idle &&
+      (!cmd_needs_slot || !slot0_q[cmd_ctx] || !slot1_q[cmd_ctx]);
+
+  // LOADER
+  logic                               dispatch_accept;
+  context_t                           dispatch_ctx;
+  context_t                           load_ctx;
+  logic           [LaneWordWidth-1:0] load_word;
+  logic                               load_point;
+  sample_index_t                      load_end;
+  logic                               loaded;
+  /* verilator lint_off UNUSEDSIGNAL */  // a skipped pass reports no resume
+  pass_dispatch_t                     skip_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  channel_gen_t   [     Contexts-1:0] generation_flat;
+  logic                               epoch_open;
+  lane_epoch_t                        epoch_open_value;
+  logic           [     Contexts-1:0] epoch_pending;
+
+  assign dispatch_ctx = dispatch_i.ctx;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      generation_flat[c] = generation_q[c];
+    end
+  end
+
+  nen_chctx_load #(
+      .CFG(CFG)
+  ) u_load (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .allow_i          (live_q && !commit_valid_q),
+      .dispatch_valid_i (dispatch_valid_i),
+      .dispatch_ready_o (dispatch_ready_o),
+      .dispatch_i       (dispatch_i),
+      .dispatch_accept_o(dispatch_accept),
+      .enabled_i        (enabled_q),
+      .generation_i     (generation_flat),
+      .ctx_o            (load_ctx),
+      .slots_i          ({slot1_q[load_ctx], slot0_q[load_ctx]}),
+      .update_pending_i (update_pending_q[load_ctx]),
+      .epoch_valid_i    (epoch_open && epoch_pending[load_ctx]),
+      .epoch_i          (epoch_open_value),
+      .load_req_o       (req_load),
+      .load_word_o      (load_word),
+      .load_grant_i     (grant_load),
+      .load_point_o     (load_point),
+      .load_end_o       (load_end),
+      .loaded_o         (loaded),
+      .ram_rdata_i      (ram_rdata),
+      .skip_req_o       (req_skip),
+      .skip_grant_i     (grant_skip),
+      .skip_o           (skip_pass),
+      .pass_valid_o     (pass_valid_o),
+      .pass_ready_i     (pass_ready_i),
+      .pass_o           (pass_o)
+  );
+
+  // EPOCH
+  sample_index_t [Contexts-1:0] cursor_flat;
+  logic                         latched;
+  logic                         epoch_stop;
+  context_t                     epoch_stop_ctx;
+  latch_kind_e                  epoch_stop_kind;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      cursor_flat[c] = cursor_q[c];
+    end
+  end
+
+  nen_chctx_epoch #(
+      .CFG (CFG),
+      .LANE(LANE)
+  ) u_epoch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .live_i         (live_q),
+      .epoch_valid_i  (epoch_valid_i),
+      .epoch_ready_o  (epoch_ready_o),
+      .epoch_i        (epoch_i),
+      .account_req_o  (req_epoch),
+      .account_grant_i(grant_epoch),
+      .enabled_i      (enabled_q),
+      .lost_i         (lost_q),
+      .ran_i          (ran_q),
+      .cursor_i       (cursor_flat),
+      .open_o         (epoch_open),
+      .epoch_o        (epoch_open_value),
+      .pending_o      (epoch_pending),
+      .latched_i      (latched),
+      .latched_ctx_i  (wb_close.ctx),
+      .stopped_i      (epoch_stop),
+      .stopped_ctx_i  (epoch_stop_ctx),
+      .stopped_kind_i (epoch_stop_kind),
+      .absent_valid_o (absent_valid_o),
+      .absent_ready_i (absent_ready_i),
+      .absent_o       (absent_o)
+  );
+
+  // COMMANDS OF THE RUNNING PASS
+  // Only the tag, channel and index are kept, for the statuses.
+  cmd_status_t [1:0] run_cmd_q;
+  cmd_status_t [1:0] close_cmd_q;
+  logic              final_take;
+
+  always_ff @(posedge clk_i) begin
+    if (pass_valid_o && pass_ready_i) begin
+      run_cmd_q[0] <= lane_status(pass_o.cmd[0], CmdApplied);
+      run_cmd_q[1] <= lane_status(pass_o.cmd[1], CmdApplied);
+    end
+    if (final_take) begin
+      close_cmd_q <= run_cmd_q;
+    end
+  end
+
+  // WRITEBACK
+
+  assign final_take = final_valid_i && wb_final_ready;
+  assign final_ready_o = wb_final_ready;
+  assign wb_start = grant_commit && commit_here && (commit_q.action == CommitStart);
+
+  nen_chctx_wb #(
+      .fill_req_t(fill_req_t),
+      .fill_rsp_t(fill_rsp_t)
+  ) u_wb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .final_valid_i(final_valid_i),
+      .final_ready_o(wb_final_ready),
+      .final_i      (final_i),
+      .final_skip_i (!enabled_q[final_i.ctx]),
+      .start_i      (wb_start),
+      .start_ctx_i  (commit_ctx),
+      .start_cfg_i  (commit_q.cfg),
+      .idle_o       (wb_idle),
+      .fill_valid_o (fill_valid_o),
+      .fill_ready_i (fill_ready_i),
+      .fill_o       (fill_o),
+      .chips_valid_i(chips_valid_i),
+      .chips_ready_o(chips_ready_o),
+      .chips_i      (chips_i),
+      .write_req_o  (wb_write_req),
+      .write_word_o (wb_write_word),
+      .write_data_o (wb_write_data),
+      .write_grant_i(grant_write),
+      .close_req_o  (wb_close_req),
+      .close_grant_i(grant_close),
+      .close_start_o(wb_close_start),
+      .close_o      (wb_close)
+  );
+
+  assign req_write = wb_write_req;
+  assign req_close = wb_close_req && stage_empty && flush_idle;
+
+  // RAM PORT
+  always_comb begin
+    ram_req = 1'b0;
+    ram_we = 1'b0;
+    ram_addr_sel = '0;
+    ram_wdata = '0;
+    if (grant_update) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr_sel = ram_addr(LaneWordUpdate, update_ctx);
+      ram_wdata = RamWidth'({update_q.carr_correction, update_q.code_correction});
+    end else if (grant_flush) begin
+      ram_req = 1'b1;
+      ram_addr_sel = ram_addr(flush_slot ? LaneWordSlot1 : LaneWordSlot0, flush_ctx_q);
+    end else if (grant_write) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr_sel = ram_addr(wb_write_word, wb_close.ctx);
+      ram_wdata = wb_write_data;
+    end else if (grant_load) begin
+      ram_req = 1'b1;
+      ram_addr_sel = ram_addr(load_word, load_ctx);
+    end else if (grant_commit && commit_here && commit_q.action != CommitStop) begin
+      ram_req = 1'b1;
+      ram_we  = 1'b1;
+      if (commit_q.action == CommitStart) begin
+        ram_addr_sel = ram_addr(LaneWordCode, commit_ctx);
+        ram_wdata = RamWidth'(commit_q.cfg.code);
+      end else begin
+        ram_addr_sel = ram_addr(LaneWordSetup, commit_ctx);
+        ram_wdata = RamWidth'({commit_q.cfg.int_periods, commit_q.cfg.tap_offset});
+      end
+    end else if (grant_insert && cmd_needs_slot) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr_sel = ram_addr(cmd_slot ? LaneWordSlot1 : LaneWordSlot0, cmd_ctx);
+      ram_wdata = RamWidth'(cmd_q);
+    end
+  end
+
+  // STATUSES OF A GRANT
+  logic   [1:0]   close_report;
+  cmd_status_e    close_status [2];
+
+  assign close_pass  = grant_close && !wb_close_start;
+  assign close_alive = enabled_q[wb_close.ctx];
+  assign close_stop  = close_alive && wb_close.overrun;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic held;
+      held = (s == 0) ? slot0_q[wb_close.ctx] : slot1_q[wb_close.ctx];
+      close_report[s] = 1'b0;
+      close_status[s] = CmdApplied;
+      if (held && wb_close.cmd_applied[s]) begin
+        close_report[s] = 1'b1;
+      end else if (held && wb_close.cmd_rejected[s]) begin
+        close_report[s] = 1'b1;
+        close_status[s] = CmdAdjustRange;
+      end
+    end
+  end
+
+  always_comb begin
+    flush_ctx   = grant_loss ? loss_ctx : grant_close ? wb_close.ctx : commit_ctx;
+    flush_slots = '0;
+    if ((grant_loss && enabled_q[loss_ctx]) ||
+        (grant_commit && commit_here && commit_q.action != CommitUpdate)) begin
+      flush_slots = {slot1_q[flush_ctx], slot0_q[flush_ctx]};
+    end else if (close_pass && close_stop) begin
+      flush_slots = {slot1_q[flush_ctx], slot0_q[flush_ctx]} & ~close_report;
+    end
+  end
+
+  // STATUS OUTPUT
+  nen_chctx_status u_status (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_count_i  (new_count),
+      .push_i        (new_status),
+      .ready_o       (stage_empty),
+      .flush_set_i   (flush_slots),
+      .flush_ctx_i   (flush_ctx),
+      .flush_idle_o  (flush_idle),
+      .flush_req_o   (req_flush),
+      .flush_grant_i (grant_flush),
+      .flush_slot_o  (flush_slot),
+      .flush_ctx_o   (flush_ctx_q),
+      .ram_rdata_i   (ram_rdata),
+      .status_valid_o(status_valid_o),
+      .status_ready_i(status_ready_i),
+      .status_o      (status_o)
+  );
+
+  always_comb begin
+    cmd_status_t reported;
+    new_count  = '0;
+    new_status = '0;
+    reported   = '0;
+    if (grant_insert) begin
+      new_count = cmd_needs_slot ? 2'd0 : 2'd1;
+      if (!cmd_here) begin
+        new_status[0] = lane_status(cmd_q, CmdBadChannel);
+      end else if (!enabled_q[cmd_ctx]) begin
+        new_status[0] = lane_status(cmd_q, CmdStopped);
+      end else if (cmd_range_bad) begin
+        new_status[0] = lane_status(cmd_q, CmdAdjustRange);
+      end else begin
+        new_status[0] = lane_status(cmd_q, CmdLate);
+      end
+    end else if (close_pass) begin
+      for (int s = 1; s >= 0; s--) begin
+        if (close_report[s]) begin
+          reported = close_cmd_q[s];
+          reported.status = close_status[s];
+          new_status = {new_status[0], reported};
+          new_count = new_count + 1'b1;
+        end
+      end
+      if (new_count == 2'd1) begin
+        new_status[1] = '0;
+      end
+    end
+  end
+
+  // EVENTS AND PASS DONE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_o <= 1'b0;
+      event_o <= '0;
+      done_valid_o <= 1'b0;
+      done_o <= '0;
+    end else begin
+      event_valid_o <= 1'b0;
+      done_valid_o  <= 1'b0;
+      if (grant_update && !in_flight_q[update_ctx]) begin
+        event_valid_o <= 1'b1;
+        event_o <= '{ctx: update_ctx, kind: CtxUpdated, block: '0};
+      end else if (grant_notify) begin
+        event_valid_o <= 1'b1;
+        event_o <= '{ctx: notify_ctx, kind: CtxUpdated, block: '0};
+      end else if (grant_loss && enabled_q[loss_ctx]) begin
+        event_valid_o <= 1'b1;
+        event_o <= '{ctx: loss_ctx, kind: CtxStop, block: '0};
+      end else if (grant_commit && commit_here && commit_q.action == CommitStop) begin
+        event_valid_o <= 1'b1;
+        event_o <= '{ctx: commit_ctx, kind: CtxStop, block: '0};
+      end else if (grant_commit && commit_here && commit_q.action == CommitUpdate &&
+                   waiting_q[commit_ctx]) begin
+        event_valid_o <= 1'b1;
+        event_o <= '{ctx: commit_ctx, kind: CtxUpdated, block: '0};
+      end else if (grant_close && wb_close_start && enabled_q[wb_close.ctx]) begin
+        event_valid_o <= 1'b1;
+        event_o <= '{ctx: wb_close.ctx, kind: CtxStart, block: wb_close.block};
+      end
+      if (close_pass) begin
+        done_valid_o <= 1'b1;
+        done_o <= '{
+            ctx: wb_close.ctx,
+            block: wb_close.block,
+            offset: wb_close.offset,
+            wait_update: close_alive && wb_close.wait_update && !close_stop,
+            stopped: !close_alive || close_stop
+        };
+      end else if (grant_skip) begin
+        done_valid_o <= 1'b1;
+        done_o <= '{
+            ctx: skip_pass.ctx,
+            block: skip_pass.block,
+            offset: skip_pass.offset,
+            wait_update: 1'b0,
+            stopped: 1'b1
+        };
+      end
+    end
+  end
+
+  // INPUT REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      commit_q <= '0;
+      cmd_valid_q <= 1'b0;
+      cmd_q <= '0;
+      loss_q <= '0;
+    end else begin
+      if (commit_valid_i && commit_ready_o) begin
+        commit_valid_q <= 1'b1;
+        commit_q <= commit_i;
+      end else if (grant_commit) begin
+        commit_valid_q <= 1'b0;
+      end
+      if (cmd_valid_i && cmd_ready_o) begin
+        cmd_valid_q <= 1'b1;
+        cmd_q <= cmd_i;
+      end else if (grant_insert) begin
+        cmd_valid_q <= 1'b0;
+      end
+      if (time_lost_i) begin
+        loss_q <= '1;
+      end else if (grant_loss) begin
+        loss_q[loss_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  // EPOCH ENTRIES OF STOPPED CONTEXTS
+  assign latched = close_pass && close_alive && wb_close.latched;
+
+  always_comb begin
+    epoch_stop = 1'b0;
+    epoch_stop_ctx = commit_ctx;
+    epoch_stop_kind = LatchDisabled;
+    if (grant_loss && enabled_q[loss_ctx]) begin
+      epoch_stop = 1'b1;
+      epoch_stop_ctx = loss_ctx;
+      epoch_stop_kind = LatchStopped;
+    end else if (close_stop && !wb_close.latched) begin
+      epoch_stop = 1'b1;
+      epoch_stop_ctx = wb_close.ctx;
+      epoch_stop_kind = LatchStopped;
+    end else if (grant_commit && commit_here && commit_q.action != CommitUpdate) begin
+      epoch_stop = 1'b1;
+    end
+  end
+
+  // CONTEXT CONTROL
+  // One grant per cycle changes the context it names. Dispatch, load completion and the absent
+  // entry output touch separate bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= '0;
+      lost_q <= '0;
+      waiting_q <= '0;
+      resume_q <= '0;
+      in_flight_q <= '0;
+      update_pending_q <= '0;
+      ran_q <= '0;
+      slot0_q <= '0;
+      slot1_q <= '0;
+      early_q <= '0;
+      notify_q <= '0;
+      for (int c = 0; c < Contexts; c++) begin
+        generation_q[c] <= '0;
+        cursor_q[c] <= '0;
+      end
+    end else begin
+      // dispatch and load
+      if (dispatch_accept) begin
+        in_flight_q[dispatch_ctx] <= 1'b1;
+      end
+      if (load_point) begin
+        cursor_q[load_ctx] <= load_end;
+        resume_q[load_ctx] <= 1'b0;
+        ran_q[load_ctx] <= 1'b1;
+      end
+      if (loaded) begin
+        update_pending_q[load_ctx] <= 1'b0;
+      end
+
+      if (stop_valid_i && enabled_q[stop_ctx_i]) begin
+        waiting_q[stop_ctx_i] <= 1'b1;
+      end
+
+      if (grant_update) begin
+        waiting_q[update_ctx] <= 1'b0;
+        update_pending_q[update_ctx] <= 1'b1;
+        if (in_flight_q[update_ctx]) begin
+          early_q[update_ctx] <= 1'b1;
+        end
+      end
+
+      if (grant_notify) begin
+        notify_q[notify_ctx] <= 1'b0;
+      end
+
+      if (grant_loss && enabled_q[loss_ctx]) begin
+        enabled_q[loss_ctx] <= 1'b0;
+        lost_q[loss_ctx] <= 1'b1;
+        waiting_q[loss_ctx] <= 1'b0;
+        update_pending_q[loss_ctx] <= 1'b0;
+        early_q[loss_ctx] <= 1'b0;
+        notify_q[loss_ctx] <= 1'b0;
+      end
+
+      if (close_pass) begin
+        in_flight_q[wb_close.ctx] <= 1'b0;
+        if (close_report[0]) begin
+          slot0_q[wb_close.ctx] <= 1'b0;
+        end
+        if (close_report[1]) begin
+          slot1_q[wb_close.ctx] <= 1'b0;
+        end
+        if (close_stop) begin
+          early_q[wb_close.ctx] <= 1'b0;
+          enabled_q[wb_close.ctx] <= 1'b0;
+          lost_q[wb_close.ctx] <= 1'b1;
+        end else if (close_alive && wb_close.wait_update) begin
+          resume_q[wb_close.ctx] <= 1'b1;
+          cursor_q[wb_close.ctx] <= {wb_close.block, wb_close.offset};
+          if (early_q[wb_close.ctx]) begin
+            early_q[wb_close.ctx]  <= 1'b0;
+            notify_q[wb_close.ctx] <= 1'b1;
+          end
+        end
+      end
+      if (grant_close && wb_close_start) begin
+        in_flight_q[wb_close.ctx] <= 1'b0;
+      end
+
+      if (grant_skip) begin
+        in_flight_q[skip_pass.ctx] <= 1'b0;
+      end
+
+      if (grant_commit && commit_here) begin
+        generation_q[commit_ctx] <= generation_q[commit_ctx] + 1'b1;
+        waiting_q[commit_ctx] <= 1'b0;
+        if (commit_q.action != CommitUpdate) begin
+          enabled_q[commit_ctx] <= (commit_q.action == CommitStart);
+          lost_q[commit_ctx] <= 1'b0;
+          resume_q[commit_ctx] <= 1'b0;
+          update_pending_q[commit_ctx] <= 1'b0;
+          early_q[commit_ctx] <= 1'b0;
+          notify_q[commit_ctx] <= 1'b0;
+        end
+        if (commit_q.action == CommitStart) begin
+          in_flight_q[commit_ctx] <= 1'b1;
+          ran_q[commit_ctx] <= 1'b0;
+          cursor_q[commit_ctx] <= {commit_q.cfg.start_block, BlockOffsetWidth'(0)};
+        end
+      end
+
+      if (grant_flush) begin
+        if (flush_slot) begin
+          slot1_q[flush_ctx_q] <= 1'b0;
+        end else begin
+          slot0_q[flush_ctx_q] <= 1'b0;
+        end
+      end
+
+      if (grant_insert && cmd_needs_slot) begin
+        if (cmd_slot) begin
+          slot1_q[cmd_ctx] <= 1'b1;
+        end else begin
+          slot0_q[cmd_ctx] <= 1'b1;
+        end
+      end
+
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  OneGrant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grants));
+
+  NoDispatchInFlight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_valid_i |-> !in_flight_q[dispatch_ctx]);
+
+  DispatchAtCursor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_accept && enabled_q[dispatch_ctx] |->
+      {dispatch_i.block, dispatch_i.offset} == cursor_q[dispatch_ctx] &&
+      dispatch_i.resume == resume_q[dispatch_ctx] && !waiting_q[dispatch_ctx]);
+
+  CommitHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i && !commit_ready_o |=> commit_valid_i && $stable(
+      commit_i
+  ));
+
+  CommandHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ));
+
+  StatusHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      status_valid_o && !status_ready_i |=> status_valid_o && $stable(
+      status_o
+  ));
+
+  NoInsertBetweenSlots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_point |=> !grant_insert);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  // NCO CONTINUITY
+  // A shadow of every phase written back is compared with the next load of the context.
+  logic [CarrPhaseWidth+CarrWholeWidth+CodeFracWidth+CodeChipWidth+CodeEpochWidth-1:0]
+      written_nco[Contexts];
+  logic [Contexts-1:0] written_known;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_known <= '0;
+    end else begin
+      if (grant_write && wb_write_word == LaneWordCarrier) begin
+        written_known[wb_close.ctx] <= 1'b1;
+        written_nco[wb_close.ctx] <= {
+          wb_close.state.carr_phase,
+          wb_close.state.carr_whole,
+          wb_close.state.code_frac,
+          wb_close.state.code_chip,
+          wb_close.state.code_epoch
+        };
+      end
+      if (grant_commit && commit_q.action == CommitStart) begin
+        written_known[commit_ctx] <= 1'b0;
+      end
+    end
+  end
+
+  NcoContinuous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_valid_o && pass_ready_i && written_known[pass_o.ctx] |-> written_nco[pass_o.ctx] == {
+      pass_o.state.carr_phase,
+      pass_o.state.carr_whole,
+      pass_o.state.code_frac,
+      pass_o.state.code_chip,
+      pass_o.state.code_epoch
+  });
+`endif
+
+endmodule
