@@ -107,8 +107,8 @@ module nen_ram_1r1w #(
 
     assign wide_waddr = WideAddrWidth'(waddr_i);
     assign wide_raddr = WideAddrWidth'(raddr_i);
-    assign write_row = (Rows > 1) ? wide_waddr[WideAddrWidth-1-:RowWidth] : '0;
-    assign read_row = (Rows > 1) ? wide_raddr[WideAddrWidth-1-:RowWidth] : '0;
+    assign write_row = wide_waddr[WideAddrWidth-1-:RowWidth];
+    assign read_row = wide_raddr[WideAddrWidth-1-:RowWidth];
     assign wdata_padded = (Columns * TileBits)'(wdata_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -113,7 +113,7 @@ module nen_ram_sp #(
 
     assign wide_addr = WideAddrWidth'(addr_i);
     assign tile_addr = wide_addr[TileAddrWidth-1:0];
-    assign row = (Rows > 1) ? wide_addr[WideAddrWidth-1-:RowWidth] : '0;
+    assign row = wide_addr[WideAddrWidth-1-:RowWidth];
     assign wdata_padded = (Columns * TileBits)'(wdata_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,0 +1,127 @@
+# Testbench dv/tb/<name>/: Verilator argument file tb.f (paths from the repo root) with top module tb_<name>,
+# or test.py run by python3 from the repo root. A test passes if it exits 0 and prints a line PASS.
+# Every build file rtl/*.f names its top modules on its first line, as "// top: name ...".
+
+SHELL := bash
+export TMPDIR ?= /tmp
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TESTS := $(sort $(patsubst dv/tb/%/,%,$(dir $(wildcard dv/tb/*/tb.f dv/tb/*/test.py))))
+T ?= $(TESTS)
+FILELISTS ?= $(wildcard rtl/*.f)
+MUTANT_UNITS ?= common
+
+# One test gets every core for its C++ build; a full run spreads them over the tests.
+export BUILD_JOBS ?= $(if $(filter 1,$(words $(T))),$(JOBS),2)
+export BUILD
+
+tops = $(shell sed -n '1s|^// top:||p' $(1))
+
+.PHONY: all lint test elab mutants clean FORCE
+
+all: lint test elab
+
+# LINT
+lint: $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(FILELISTS))
+
+$(BUILD)/lint/%.ok: rtl/%.f FORCE
+	@mkdir -p $(@D)
+	@tops="$(call tops,$<)"; test -n "$$tops" || { echo "$<: no top line"; exit 1; }; \
+	for top in $$tops; do \
+	  echo "lint $< $$top"; \
+	  verilator --lint-only --quiet -Wall -f $< --top-module $$top || exit 1; \
+	done; \
+	slang -f $< $$(printf -- '--top %s ' $$tops) -Werror --error-limit 50 -q || exit 1
+	@touch $@
+
+# TESTS
+test:
+	@rm -f $(patsubst %,$(BUILD)/tests/%.result,$(T))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(patsubst %,$(BUILD)/tests/%.result,$(T)) || true
+	@dv/run_tests.sh summary $(T)
+
+$(BUILD)/tests/%.result: FORCE
+	@dv/run_tests.sh run $*
+
+# ELABORATION
+elab: $(patsubst rtl/%.f,$(BUILD)/elab/%.ok,$(FILELISTS))
+
+$(BUILD)/elab/%.ok: rtl/%.f FORCE
+	@mkdir -p $(@D)
+	@for top in $(call tops,$<); do \
+	  echo "elab $< $$top"; \
+	  log=$(@D)/$*.$$top.log; \
+	  yosys -q -l $$log -p "read_slang -f $< --top $$top; \
+	    hierarchy -check -top $$top; proc; flatten; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr; \
+	    write_rtlil $(@D)/$*.$$top.il" >/dev/null 2>&1 || \
+	    { grep -E -A4 'Warning|ERROR|error:|Selection contains' $$log | tail -n 40; exit 1; }; \
+	  awk '/^ *cell \$$buf/ { buf = 1; undriven = 0 } /^ *end$$/ { buf = 0 } \
+	    buf && /connect \\A .*[0-9]+'"'"'[01]*x/ { undriven = 1 } \
+	    buf && undriven && /connect \\Y/ { bad = 1; sub(/^ *connect \\Y /, ""); print "undriven net: " $$0 } \
+	    END { exit bad }' $(@D)/$*.$$top.il || exit 1; \
+	done
+	@touch $@
+
+# MUTANTS
+mutants:
+	@MUTANT_UNITS="$(MUTANT_UNITS)" dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+# SYNTHESIS AND LAYOUT
+# Both targets drive the OpenROAD flow scripts in FLOW_HOME with syn/config.mk. Without
+# rtl/nen_top.f, make synth takes every build file whose top line names the file's own unit.
+SYN_BUILD ?= $(BUILD)/syn
+SYN_WORK = $(abspath $(SYN_BUILD))/flow
+NUM_CORES ?= $(JOBS)
+unit_builds = $(foreach f,$(FILELISTS),$(if $(filter $(basename $(notdir $(f))),$(call tops,$(f))),$(basename $(notdir $(f)))))
+SYNTH_BLOCKS ?= $(if $(wildcard rtl/nen_top.f),nen_top,$(unit_builds))
+BLOCK ?=
+
+orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NEN_BLOCK=$(1) \
+  NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
+syn_dirs = $(SYN_WORK)/reports/asap7/$(1)/base $(SYN_WORK)/logs/asap7/$(1)/base
+
+.PHONY: synth pnr check-flow
+
+check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1; }
+
+synth: check-flow
+	@mkdir -p $(SYN_BUILD)
+	@rm -f $(SYN_BUILD)/synth_summary.txt
+	@for block in $(SYNTH_BLOCKS); do \
+	  echo "synth $$block"; \
+	  log=$(SYN_BUILD)/$$block.synth.log; \
+	  start=$$(date +%s); \
+	  $(call orfs,$$block) clean_synth > $$log 2>&1; \
+	  $(call orfs,$$block) synth >> $$log 2>&1 && \
+	  $(call orfs,$$block) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NEN_STAGE=synth \
+	    RUN_LOG_NAME_STEM=synth_timing >> $$log 2>&1 || { tail -20 $$log; exit 1; }; \
+	  syn/summary.sh synth $$block $(call syn_dirs,$$block) $$(( $$(date +%s) - start )) \
+	    >> $(SYN_BUILD)/synth_summary.txt; \
+	done
+	@cat $(SYN_BUILD)/synth_summary.txt
+	@! grep -q " setup .*VIOLATED" $(SYN_BUILD)/synth_summary.txt
+
+pnr: check-flow
+	@test -n "$(BLOCK)" || { echo "usage: make pnr BLOCK=<unit>"; exit 1; }
+	@mkdir -p $(SYN_BUILD)
+	@log=$(SYN_BUILD)/$(BLOCK).pnr.log; \
+	  start=$$(date +%s); \
+	  $(call orfs,$(BLOCK)) clean_all > $$log 2>&1; \
+	  $(call orfs,$(BLOCK)) finish >> $$log 2>&1 && \
+	  $(call orfs,$(BLOCK)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NEN_STAGE=pnr \
+	    RUN_LOG_NAME_STEM=pnr_timing >> $$log 2>&1 || { tail -20 $$log; exit 1; }; \
+	  syn/summary.sh pnr $(BLOCK) $(call syn_dirs,$(BLOCK)) $$(( $$(date +%s) - start )) \
+	    | tee $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+	@! grep -q "VIOLATED" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+	@grep -q "unrouted nets 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+	@grep -q "DRC violations 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt

@@ -1,0 +1,113 @@
+// Testbench for the one-read one-write RAM wrapper with its behavioral array.
+module tb_common_ram_1r1w;
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int unsigned WatchdogCycles = 400000;
+
+  typedef struct packed {
+    logic [47:0] phase;
+    logic [15:0] chip;
+    logic [5:0]  flags;
+  } state_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic pause = 1'b0;
+  logic finish = 1'b0;
+  int unsigned cycles = 0;
+
+  always #1302 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  // RAMS UNDER TEST
+  logic [4:0] done;
+  tb_ram_1r1w_checker #(
+      .WORDS(16),
+      .WIDTH(8)
+  ) u_1r1w_0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pause(pause),
+      .finish(finish),
+      .done(done[0])
+  );
+
+  tb_ram_1r1w_checker #(
+      .WORDS(72),
+      .WIDTH(100)
+  ) u_1r1w_1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pause(pause),
+      .finish(finish),
+      .done(done[1])
+  );
+
+  tb_ram_1r1w_checker #(
+      .WORDS(1024),
+      .WIDTH(36)
+  ) u_1r1w_2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pause(pause),
+      .finish(finish),
+      .done(done[2])
+  );
+
+  tb_ram_1r1w_checker #(
+      .WORDS(2),
+      .WIDTH(3)
+  ) u_1r1w_3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pause(pause),
+      .finish(finish),
+      .done(done[3])
+  );
+
+  tb_ram_1r1w_checker #(
+      .WORDS (48),
+      .WIDTH (70),
+      .data_t(state_t)
+  ) u_1r1w_4 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pause(pause),
+      .finish(finish),
+      .done(done[4])
+  );
+
+  // RESETS
+  // Requests pause around each reset, which is released between a rising and
+  // a falling edge so that the next cycle carries an access.
+  initial begin
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #500 rst_n = 1'b1;
+
+    repeat (4) begin
+      repeat ($urandom_range(6000, 2000)) @(posedge clk);
+      pause = 1'b1;
+      repeat (2) @(posedge clk);
+      #($urandom_range(2500, 100));
+      rst_n = 1'b0;
+      repeat ($urandom_range(3, 1)) @(posedge clk);
+      #($urandom_range(1200, 100));
+      rst_n = 1'b1;
+      pause = 1'b0;
+    end
+    finish = 1'b1;
+  end
+
+  initial begin
+    wait (&done);
+
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/nen_common.f
+dv/tb/common_ram_sp/tb_ram_sp_checker.sv
+dv/tb/common_ram_sp/tb_common_ram_sp.sv
+--top-module tb_common_ram_sp
