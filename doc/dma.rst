@@ -1,0 +1,270 @@
+Records and DMA
+===============
+
+``nen_dma`` writes every result record into one of four rings in host memory through a write-only 128-bit AXI4
+master, and holds the NCO command queue that carries host commands to the lanes. A record is 64 bytes, four beats,
+with the common header of the interface document in beat 0. The rings are filled strictly in production order and a
+ring's write pointer only covers bytes that the host memory has acknowledged.
+
+Rings
+-----
+
+Ring r occupies ``2^n`` bytes from a 64-byte aligned base, with n from 7 to 31 (``RING_SIZE``). The hardware write
+pointer (``RING_WR_PTR``) and the host read pointer (``RING_RD_PTR``) are byte offsets into the ring, multiples of 64.
+The host owns the records from the read pointer up to the write pointer. The ring is full when one more record would
+make the two pointers equal, so a ring holds at most ``2^n / 64 - 1`` records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Contents
+     - Sources
+   * - 0
+     - correlator dumps
+     - dump port (``dump_t``, valid only)
+   * - 1
+     - measurement epochs, channel latches, events
+     - record ports 0 (epoch gatherer) and 1 (``nen_time``)
+   * - 2
+     - acquisition results
+     - record port 2
+   * - 3
+     - data bits
+     - record port 3
+
+Each ring is idle, running or halted. Setting ``RING_CTRL.enable`` moves an idle ring that is not busy to running and
+clears its write pointer, its allocation, its sequence number, its drop counter and its error. Clearing the enable
+moves a running or halted ring to idle. An idle ring takes no new records, but records already taken are still
+written and published, and the ring stays busy (``RING_STATUS.busy``) until its staged records and outstanding writes
+are gone. The registers refuse base and size changes while a ring is enabled or busy, and an enable while it is busy.
+
+Intake
+------
+
+At most one record is taken per cycle. The dump port wins every cycle in which it is valid, so a dump is never held:
+it is taken or dropped in the cycle it is offered. The record ports share the other cycles round-robin, with
+valid and ready. A record port is never held because of its ring's state, only while another source is taken.
+
+A record taken for a ring that is not idle gets the ring's next 16-bit sequence number in bits 31:16 of beat 0,
+whatever the producer put there, and the sequence number advances. The record is then staged if the ring is running,
+its host ring is not full and its staging area (16 records per ring) has room. Otherwise it is dropped, counted in
+``RING_DROPPED`` and signalled on ``ring_status_o.drop``. The sequence gap shows the host where. A record for an idle
+ring is discarded without a sequence number or a count.
+
+Dump record
+~~~~~~~~~~~
+
+The dump port carries ``dump_t``. The DMA builds its record as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - type, source
+     - beat 0, 15:0
+     - 0x01, channel
+   * - flags
+     - beat 0, 36:32
+     - valid, gap, overflow, overrun, blanked of the dump
+   * - mode
+     - beat 0, 38:37
+     - channel mode in force at the dump (0 scalar, 1 vector, 2 hybrid)
+   * - band
+     - beat 0, 39
+     - 1 for channels 36 to 71
+   * - band generation
+     - beat 0, 47:40
+     - of the dump
+   * - dump count
+     - beat 0, 55:48
+     - low 8 bits of the channel's dump count including this dump
+   * - channel generation
+     - beat 0, 63:56
+     - generation of the channel at the dump
+   * - index
+     - beat 0, 127:64
+     - first sample of the next integration
+   * - accumulators
+     - beats 1 to 3
+     - 32-bit words in the order VE I, VE Q, E I, E Q, P I, P Q, L I, L Q, VL I, VL Q, N I, N Q; word k at byte
+       ``16 + 4k`` of the record
+
+The code epoch count of the dump does not fit. Software follows it from the dump count and the channel configuration.
+
+Bursts
+------
+
+A burst takes up to four staged records of one ring (16 beats), never crosses a 4 KB boundary or the end of the ring,
+and starts as soon as one record is staged, so bursts grow only under backpressure. Rings are served round-robin,
+and up to four bursts are outstanding (address issued, response not yet received). Every burst has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``aw_id``
+     - ring number
+   * - ``aw_len``
+     - 4 x records - 1
+   * - ``aw_size``, ``aw_burst``
+     - 4 (16 bytes), INCR
+   * - ``aw_cache``, ``aw_prot``
+     - 0011, 010
+   * - ``w_strb``
+     - all ones
+
+The write data of a burst follows its address, in address order, with no beat before the address handshake. The
+staging area has one RAM bank per beat, so a whole record is written in one cycle and one beat is read per cycle
+behind a two-entry skid buffer, which keeps the W channel at full rate. ``b_ready`` is high in every cycle after
+reset.
+
+Responses of one ring return in order because the ring's bursts share an ID. An OKAY or EXOKAY response publishes the
+burst: the write pointer advances past its records and ``ring_status_o.written`` pulses. Responses of different rings
+may return in any order.
+
+Error response
+~~~~~~~~~~~~~~
+
+A SLVERR or DECERR response halts the ring. The write pointer stays at the start of the failing burst, the response
+code is kept in ``RING_STATUS.error``, and ``ring_status_o.halt`` and ``ring_status_o.drop`` pulse. Every record of the
+ring taken but not yet published is counted as dropped at once: the failing burst, the bursts behind it and the
+staged records, which are discarded. A burst already formed when the response arrives (at most two) may still be
+issued and written, and later responses of the ring publish nothing. New records for the halted ring are dropped and
+counted. The other rings carry on. Software clears the enable, waits for the ring to become idle and not busy, resets
+its read pointer and enables it again.
+
+Command queue
+-------------
+
+The host pushes NCO commands (``nco_cmd_t``) one at a time. Each push is checked in this order:
+
+1. Every status entry reserved (64) or every store entry in use: the push is refused with ``push_ok_o`` low (SLVERR)
+   and leaves no trace.
+2. Channel 72 or above: ``CmdBadChannel``.
+3. Code-phase adjustment below -2^49 or above 2^49 (two chips in 2^-48 chip): ``CmdAdjustRange``.
+4. Sample index not above the index of the channel's previous accepted command: ``CmdNotAfterPrevious``.
+5. Otherwise the command joins the tail of its channel's list, and becomes the channel's previous command.
+
+Every outcome, a rejection at push or the lane's answer later, enters the status FIFO, so every push that is not
+refused reserves one of its 64 entries at once, and the entry is released when the host pops the outcome. A push is
+refused only when all 64 are reserved. The decision is taken a few cycles after the push register write, and a pop in
+between frees an entry in time.
+
+The store holds 64 commands as one linked list per channel in a RAM, with a free list threaded through the same next
+pointers, so neither a push nor a dispatch searches anything. A channel's head is dispatched to its lane (channel
+12 L + k lives on lane L) when the channel has fewer than two commands in the lane's shadow slots and the lane's
+output register is free. Eligible channels are served round-robin, so a channel whose slots are full waits in the
+store and holds no other channel back. A command handed to a lane stays presented until the lane takes it. The slot
+count of a channel falls when the lane returns an outcome for it on ``lane_status_valid_i``.
+
+Outcomes from the lanes (applied, late, stopped) pass through unchanged, in the order each lane returns them.
+Rejections at push and flushed outcomes enter first when they meet lane outcomes in one cycle, and the lanes share the
+rest round-robin. Flushed outcomes of one channel keep push order, and a rejection at push appears at once.
+
+Flushes
+~~~~~~~
+
+A channel event (``chan_event_valid_i``, from a start or stop commit) or a band time loss (``band_time_lost_i``, for
+every channel of the band) flushes the channel. Every command of the channel that has not been presented to its lane
+by the cycle of the event is returned as ``CmdFlushed``, and the channel's previous-command index is cleared. A command
+presented to the lane by then is the lane's to answer. A command whose push is being decided when the event arrives
+may be flushed or kept. Either way it receives exactly one outcome.
+
+The queue runs one operation at a time (push, dispatch of one command, or flush of one command), which keeps every
+list change free of hazards. A dispatch takes four cycles and a push five, far faster than commands arrive over the
+register bus.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - core clock, asynchronous active-low reset
+   * - ``dump_valid_i``, ``dump_i``
+     - in
+     - 1, ``dump_t``
+     - dumps from the dump merge, never held
+   * - ``rec_valid_i``, ``rec_ready_o``, ``rec_i``
+     - in, out, in
+     - 4, 4, 4 x ``record_t``
+     - record ports: measurement, event, acquisition, bits
+   * - ``ring_cfg_i``, ``ring_status_o``
+     - in, out
+     - 4 x ``ring_cfg_t``, 4 x ``ring_status_t``
+     - ring settings and state
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - ``axi_req_t``, ``axi_rsp_t``
+     - AXI4 write master
+   * - ``cmd_push_i``, ``cmd_i``
+     - in
+     - 1, ``nco_cmd_t``
+     - push strobe and command, one push until done
+   * - ``cmd_push_done_o``, ``cmd_push_ok_o``
+     - out
+     - 1, 1
+     - push decided, accepted (low is SLVERR)
+   * - ``cmd_status_valid_o``, ``cmd_status_o``, ``cmd_status_pop_i``
+     - out, out, in
+     - 1, ``cmd_status_t``, 1
+     - head of the status FIFO and its pop
+   * - ``cmd_level_o``
+     - out
+     - ``cmd_level_t``
+     - commands in the store, reserved entries, outcomes in the FIFO
+   * - ``cmd_status_event_o``, ``cmd_reject_event_o``
+     - out
+     - 1, 1
+     - an outcome entered the FIFO, and it was not applied
+   * - ``lane_cmd_valid_o``, ``lane_cmd_ready_i``, ``lane_cmd_o``
+     - out, in, out
+     - 6, 6, 6 x ``nco_cmd_t``
+     - commands to the lanes' shadow slots
+   * - ``lane_status_valid_i``, ``lane_status_ready_o``, ``lane_status_i``
+     - in, out, in
+     - 6, 6, 6 x ``cmd_status_t``
+     - outcomes from the lanes
+   * - ``chan_event_valid_i``, ``chan_event_channel_i``
+     - in
+     - 1, ``channel_t``
+     - a channel was started or stopped
+   * - ``band_time_lost_i``
+     - in
+     - 2
+     - a band lost time, every channel of it is flushed
+
+Reset
+-----
+
+A core reset empties every ring's staging area and outstanding bookkeeping, returns every ring to idle with zero
+pointers, empties the command store and the status FIFO and clears every channel's previous index. AXI valid outputs,
+``b_ready``, ``rec_ready_o`` and ``lane_status_ready_o`` are low in reset, and ``rec_ready_o`` stays low in the first
+cycle after it. Host memory is not touched, and bursts in flight when the reset came are abandoned.
+
+Verification
+------------
+
+``dma_rings`` runs every ring against a behavioural AXI4 slave with random ready on AW and W, delayed responses
+reordered across IDs and an injected SLVERR, and a host that reads each ring behind its write pointer. It checks every
+burst (length, 4 KB and ring-end limits, outstanding count), that every published record was acknowledged, the
+contents and sequence number of every record, and that records read plus records dropped equal records offered, with
+exact drop counts for a full host ring. The rings are placed across a 4 KB line, across the 4 GB line and as a
+two-record ring, so wrapping and both splits occur all the time. It ends with a reset in mid-traffic.
+
+``dma_cmdq`` drives the queue with six lane models that apply each command at its sample, answer late or stopped
+commands, and hold at most two commands per channel. It checks every outcome and its order per channel, many channels
+at once, a saturated channel (no other channel waits more than 40 cycles), the exact SLVERR of the 65th reservation,
+flushes by stop, start and band time loss, pushes racing flushes, and a reset in mid-operation followed by a push in
+the first cycle after it.

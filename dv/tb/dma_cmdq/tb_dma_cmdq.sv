@@ -1,0 +1,671 @@
+// NCO command queue of nen_dma against lane models and an independent record of every command.
+`timescale 1ns / 1ps
+
+module tb_dma_cmdq;
+  import nen_pkg::*;
+
+  localparam int unsigned Rings = 4;
+  localparam int unsigned Ports = 4;
+  localparam int unsigned Lanes = 6;
+  localparam int unsigned Channels = 72;
+  localparam int unsigned ContextsPerLane = 12;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned Depth = 64;
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam longint signed AdjustLimit = 64'sd1 << 49;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic [Ports-1:0] rec_ready;
+  record_t rec[Ports];
+  ring_cfg_t ring_cfg[Rings];
+  ring_status_t ring_status[Rings];
+  axi_req_t axi_req;
+  logic push = 1'b0;
+  nco_cmd_t push_cmd;
+  logic push_done;
+  logic push_ok;
+  logic status_valid;
+  cmd_status_t status;
+  logic status_pop = 1'b0;
+  cmd_level_t level;
+  logic status_event;
+  logic reject_event;
+  logic [Lanes-1:0] lane_valid;
+  logic [Lanes-1:0] lane_ready = '0;
+  nco_cmd_t lane_cmd[Lanes];
+  logic [Lanes-1:0] lane_status_valid = '0;
+  logic [Lanes-1:0] lane_status_ready;
+  cmd_status_t lane_status[Lanes];
+  logic chan_event = 1'b0;
+  channel_t chan_event_channel = '0;
+  logic [1:0] band_lost = '0;
+
+  initial begin
+    for (int r = 0; r < Rings; r++) ring_cfg[r] = '0;
+    for (int p = 0; p < Ports; p++) rec[p] = '0;
+  end
+
+  nen_dma #(
+      .CFG(NEN_CFG_DEFAULT)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_ni),
+      .dump_valid_i        (1'b0),
+      .dump_i              ('0),
+      .rec_valid_i         ('0),
+      .rec_ready_o         (rec_ready),
+      .rec_i               (rec),
+      .ring_cfg_i          (ring_cfg),
+      .ring_status_o       (ring_status),
+      .axi_req_o           (axi_req),
+      .axi_rsp_i           ('0),
+      .cmd_push_i          (push),
+      .cmd_i               (push_cmd),
+      .cmd_push_done_o     (push_done),
+      .cmd_push_ok_o       (push_ok),
+      .cmd_status_valid_o  (status_valid),
+      .cmd_status_o        (status),
+      .cmd_status_pop_i    (status_pop),
+      .cmd_level_o         (level),
+      .cmd_status_event_o  (status_event),
+      .cmd_reject_event_o  (reject_event),
+      .lane_cmd_valid_o    (lane_valid),
+      .lane_cmd_ready_i    (lane_ready),
+      .lane_cmd_o          (lane_cmd),
+      .lane_status_valid_i (lane_status_valid),
+      .lane_status_ready_o (lane_status_ready),
+      .lane_status_i       (lane_status),
+      .chan_event_valid_i  (chan_event),
+      .chan_event_channel_i(chan_event_channel),
+      .band_time_lost_i    (band_lost)
+  );
+
+  // ==========================================================================
+  // COMMAND RECORD
+  // ==========================================================================
+  typedef enum {
+    Rejected,   // outcome known at push
+    Queued,     // in the store
+    Presented,  // offered to its lane
+    Flushing,   // must come back flushed
+    Racing      // pushed across a flush, flushed or passed on
+  } where_e;
+
+  typedef struct {
+    nco_cmd_t    cmd;
+    int unsigned order;             // push order within the channel
+    where_e      where;
+    cmd_status_e outcome_expected;  // for Rejected, and the lane's answer once it has one
+    bit          answered;          // the lane gave its answer
+    bit          done;              // status popped
+    longint      pushed_at;
+    longint      presented_at;
+  } command_t;
+
+  command_t commands[int unsigned];  // by tag
+  int unsigned queued[Channels][$];  // tags in the store, push order
+  bit prev_valid[Channels];
+  longint unsigned prev_index[Channels];
+  int unsigned push_order[Channels];
+  int unsigned reserved = 0;
+  int unsigned next_tag = 1;
+  longint unsigned checks = 0;
+  longint unsigned cycles = 0;
+  int unsigned slverr_pushes = 0;
+  int unsigned outcomes[cmd_status_e];
+  longint max_wait = 0;
+  int unsigned watch_channel = 1000;  // channel whose commands must not wait
+  int unsigned pushing_tag = 0;  // push in progress
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  // ==========================================================================
+  // LANE MODELS
+  // ==========================================================================
+  // Lane time runs one sample per cycle. A command whose sample is not ahead
+  // of lane time when it reaches the lane is late, a command for a stopped
+  // channel is refused, and the others are applied when lane time gets there.
+  typedef struct {
+    int unsigned tag;
+    longint      due;
+    cmd_status_e outcome;
+  } held_t;
+
+  longint unsigned lane_now = 0;
+  held_t held[Lanes][$];
+  int unsigned slots[Channels];
+  bit stopped[Channels];
+  int unsigned lane_ready_percent = 100;
+  int unsigned lane_answer_percent = 100;
+  bit lane_active = 1;
+
+  // A command presented by the cycle of a flush event is the lane's to answer,
+  // so flushes are marked after the presentations of that cycle.
+  int unsigned flush_requests[$];
+
+  function automatic int unsigned lane_of(int unsigned channel);
+    return channel / ContextsPerLane;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < Lanes; l++) held[l].delete();
+      for (int c = 0; c < Channels; c++) slots[c] = 0;
+    end else begin
+      lane_now++;
+      for (int l = 0; l < Lanes; l++) begin
+        // a newly presented command
+        if (lane_valid[l]) begin
+          int unsigned tag;
+          tag = lane_cmd[l].tag;
+          if (commands.exists(tag) && commands[tag].where == Queued) begin
+            int unsigned ch;
+            ch = lane_cmd[l].channel;
+            if (queued[ch].size() == 0 || queued[ch][0] != tag) begin
+              $fatal(1, "channel %0d: tag %0d presented out of push order", ch, tag);
+            end
+            void'(queued[ch].pop_front());
+            commands[tag].where = Presented;
+            commands[tag].presented_at = longint'(cycles);
+            if (ch == watch_channel && commands[tag].presented_at - commands[tag].pushed_at > max_wait) begin
+              max_wait = commands[tag].presented_at - commands[tag].pushed_at;
+            end
+          end else if (commands.exists(tag) && commands[tag].where == Flushing) begin
+            $fatal(1, "tag %0d presented after its channel was flushed", tag);
+          end else if (commands.exists(
+                  tag
+              ) && commands[tag].where == Racing && commands[tag].presented_at == 0) begin
+            commands[tag].presented_at = longint'(cycles);
+          end
+        end
+
+        // command handshake
+        if (lane_valid[l] && lane_ready[l]) begin
+          nco_cmd_t c;
+          held_t h;
+          int unsigned ch;
+          c  = lane_cmd[l];
+          ch = c.channel;
+          if (!commands.exists(c.tag)) $fatal(1, "lane %0d: unknown tag %0d", l, c.tag);
+          if (lane_of(ch) != l) $fatal(1, "channel %0d dispatched to lane %0d", ch, l);
+          if (commands[c.tag].cmd !== c) $fatal(1, "tag %0d dispatched with other contents", c.tag);
+          if (commands[c.tag].where != Presented && commands[c.tag].where != Racing) begin
+            $fatal(1, "tag %0d reached lane %0d in state %s", c.tag, l,
+                   commands[c.tag].where.name());
+          end
+          if (slots[ch] >= Slots) $fatal(1, "channel %0d given a third command", ch);
+          slots[ch]++;
+          h.tag = c.tag;
+          if (stopped[ch]) begin
+            h.outcome = CmdStopped;
+            h.due = longint'(lane_now) + $urandom_range(1, 20);
+          end else if (c.index <= lane_now) begin
+            h.outcome = CmdLate;
+            h.due = longint'(lane_now) + $urandom_range(1, 20);
+          end else begin
+            h.outcome = CmdApplied;
+            h.due = longint'(c.index);
+          end
+          commands[c.tag].outcome_expected = h.outcome;
+          commands[c.tag].answered = 1;
+          held[l].push_back(h);
+          checks++;
+        end
+
+        // outcome handshake
+        if (lane_status_valid[l] && lane_status_ready[l]) begin
+          int unsigned ch;
+          ch = lane_status[l].channel;
+          slots[ch]--;
+          if (lane_status[l].tag != 16'(presented_tag[l])) $fatal(1, "lane %0d outcome changed", l);
+          foreach (held[l][i]) begin
+            if (held[l][i].tag == presented_tag[l]) begin
+              held[l].delete(i);
+              break;
+            end
+          end
+          presenting[l] = 0;
+        end
+      end
+      while (flush_requests.size() != 0) mark_flush(flush_requests.pop_front());
+    end
+  end
+
+  // Lane outputs change at the falling edge. An outcome is offered once it is
+  // due and no older command of its channel is still unanswered, and it is held
+  // until taken.
+  bit presenting[Lanes];
+  int unsigned presented_tag[Lanes];
+
+  always @(negedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_ready[l] <= lane_active && ($urandom_range(1, 100) <= lane_ready_percent);
+      if (!rst_ni) begin
+        presenting[l] = 0;
+        lane_status_valid[l] <= 1'b0;
+      end else if (!presenting[l]) begin
+        int pick;
+        bit blocked[Channels];
+        pick = -1;
+        foreach (blocked[c]) blocked[c] = 0;
+        foreach (held[l][i]) begin
+          int unsigned ch;
+          ch = commands[held[l][i].tag].cmd.channel;
+          if (pick < 0 && !blocked[ch] && held[l][i].due <= longint'(lane_now)) pick = i;
+          blocked[ch] = 1;
+        end
+        if (pick >= 0 && lane_active && $urandom_range(1, 100) <= lane_answer_percent) begin
+          cmd_status_t s;
+          s.tag = 16'(held[l][pick].tag);
+          s.channel = commands[held[l][pick].tag].cmd.channel;
+          s.status = held[l][pick].outcome;
+          s.index = commands[held[l][pick].tag].cmd.index;
+          lane_status[l] <= s;
+          lane_status_valid[l] <= 1'b1;
+          presenting[l] = 1;
+          presented_tag[l] = held[l][pick].tag;
+        end else begin
+          lane_status_valid[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // HOST STATUS READER
+  // ==========================================================================
+  int unsigned pop_percent = 100;
+  int unsigned last_applied_order[Channels];
+  int unsigned last_flushed_order[Channels];
+  int unsigned popped = 0;
+
+  always @(negedge clk) begin
+    status_pop <= 1'b0;
+    if (rst_ni && status_valid && !status_pop && $urandom_range(1, 100) <= pop_percent) begin
+      command_t c;
+      int unsigned ch;
+      if (!commands.exists(status.tag)) $fatal(1, "status for unknown tag %0d", status.tag);
+      c  = commands[status.tag];
+      ch = c.cmd.channel;
+      if (c.done) $fatal(1, "second status for tag %0d", status.tag);
+      if (status.channel !== c.cmd.channel || status.index !== c.cmd.index) begin
+        $fatal(1, "tag %0d: status names channel %0d index %0d", status.tag, status.channel,
+               status.index);
+      end
+      case (c.where)
+        Rejected: begin
+          if (status.status != c.outcome_expected) begin
+            $fatal(1, "tag %0d: %s, expected %s", status.tag, status.status.name(),
+                   c.outcome_expected.name());
+          end
+        end
+        Flushing: begin
+          if (status.status != CmdFlushed)
+            $fatal(1, "tag %0d: %s, expected flushed", status.tag, status.status.name());
+        end
+        Presented: begin
+          if (!c.answered || status.status != c.outcome_expected) begin
+            $fatal(1, "tag %0d: %s, lane answered %s", status.tag, status.status.name(),
+                   c.outcome_expected.name());
+          end
+        end
+        Racing: begin
+          if (status.status != CmdFlushed && !(c.answered && status.status == c.outcome_expected)) begin
+            $fatal(1, "tag %0d: %s across a flush", status.tag, status.status.name());
+          end
+        end
+        default:
+        $fatal(1, "tag %0d: status %s while still queued", status.tag, status.status.name());
+      endcase
+      // outcomes of one channel keep push order
+      if (status.status == CmdApplied || status.status == CmdLate || status.status == CmdStopped) begin
+        if (c.order <= last_applied_order[ch] && last_applied_order[ch] != 0) begin
+          $fatal(1, "channel %0d: lane outcomes out of order", ch);
+        end
+        last_applied_order[ch] = c.order;
+      end
+      if (status.status == CmdFlushed) begin
+        if (c.order <= last_flushed_order[ch] && last_flushed_order[ch] != 0) begin
+          $fatal(1, "channel %0d: flushed outcomes out of order", ch);
+        end
+        last_flushed_order[ch] = c.order;
+      end
+      commands[status.tag].done = 1;
+      outcomes[status.status]++;
+      reserved--;
+      popped++;
+      checks++;
+      status_pop <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  task automatic tick(int unsigned n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic void register(command_t rec);
+    int unsigned channel;
+    channel = rec.cmd.channel;
+    commands[rec.cmd.tag] = rec;
+    reserved++;
+    if (rec.where == Queued) begin
+      push_order[channel]++;
+      commands[rec.cmd.tag].order = push_order[channel];
+      queued[channel].push_back(rec.cmd.tag);
+      prev_valid[channel] = 1;
+      prev_index[channel] = rec.cmd.index;
+    end
+  endfunction
+
+  // push one command and check the bus outcome and the immediate status
+  task automatic push_command(int unsigned channel, longint unsigned index,
+                              longint signed adjust = 0);
+    nco_cmd_t c;
+    command_t rec;
+    int unsigned waited = 0;
+    bit expect_ok;
+    int unsigned popped_before;
+    c = '0;
+    c.channel = channel_t'(channel);
+    c.tag = 16'(next_tag);
+    c.index = index;
+    c.set_carr_step = $urandom_range(0, 1);
+    c.carr_step = $urandom;
+    c.set_code_step = $urandom_range(0, 1);
+    c.code_step = {$urandom, $urandom};
+    c.carr_adjust = $urandom;
+    c.code_adjust = CodeAdjWidth'(adjust);
+    c.set_mode = $urandom_range(0, 1);
+    c.mode = chan_mode_e'($urandom_range(0, 2));
+    next_tag++;
+
+    rec.cmd = c;
+    rec.answered = 0;
+    rec.done = 0;
+    rec.presented_at = 0;
+    rec.pushed_at = longint'(cycles);
+    if (channel >= Channels) begin
+      rec.where = Rejected;
+      rec.outcome_expected = CmdBadChannel;
+    end else if (adjust > AdjustLimit || adjust < -AdjustLimit) begin
+      rec.where = Rejected;
+      rec.outcome_expected = CmdAdjustRange;
+    end else if (prev_valid[channel] && index <= prev_index[channel]) begin
+      rec.where = Rejected;
+      rec.outcome_expected = CmdNotAfterPrevious;
+    end else begin
+      rec.where = Queued;
+      rec.outcome_expected = CmdApplied;
+    end
+
+    // A pop between the push and its decision may free an entry, so a push
+    // that starts with every entry reserved may still succeed.
+    expect_ok = (reserved < Depth);
+    popped_before = popped;
+    if (expect_ok) register(rec);
+
+    pushing_tag = c.tag;
+    push_cmd = c;
+    push = 1'b1;
+    tick();
+    push = 1'b0;
+    while (!push_done) begin
+      tick();
+      if (++waited > 500) $fatal(1, "push of tag %0d never completed", c.tag);
+    end
+    if (push_ok && !expect_ok && popped != popped_before) begin
+      register(rec);
+    end else if (push_ok != expect_ok) begin
+      $fatal(1, "push of tag %0d: ok %b, expected %b with %0d reserved", c.tag, push_ok, expect_ok,
+             reserved);
+    end
+    pushing_tag = 0;
+    if (!push_ok) slverr_pushes++;
+    checks++;
+  endtask
+
+  // flush a channel as a stop or start commit would, and let a stop refuse
+  // the commands its lane holds
+  task automatic channel_event(int unsigned channel, bit stop);
+    int unsigned l;
+    chan_event_channel = channel_t'(channel);
+    chan_event = 1'b1;
+    flush_requests.push_back(channel);
+    stopped[channel] = stop;
+    l = lane_of(channel);
+    if (stop) begin
+      foreach (held[l][i]) begin
+        if (commands[held[l][i].tag].cmd.channel == channel &&
+            !(presenting[l] && held[l][i].tag == presented_tag[l])) begin
+          held[l][i].outcome = CmdStopped;
+          held[l][i].due = longint'(lane_now);
+          commands[held[l][i].tag].outcome_expected = CmdStopped;
+        end
+      end
+    end
+    tick();
+    chan_event = 1'b0;
+  endtask
+
+  function automatic void mark_flush(int unsigned channel);
+    foreach (queued[channel][i]) begin
+      if (commands[queued[channel][i]].where == Queued)
+        commands[queued[channel][i]].where = Flushing;
+    end
+    queued[channel].delete();
+    prev_valid[channel] = 0;
+  endfunction
+
+  task automatic wait_all_done(int unsigned limit);
+    int unsigned waited = 0;
+    bit all;
+    do begin
+      tick();
+      all = 1;
+      foreach (commands[t]) if (!commands[t].done) all = 0;
+      if (++waited > limit) begin
+        foreach (commands[t]) begin
+          if (!commands[t].done)
+            $display(
+                "tag %0d channel %0d where %s", t, commands[t].cmd.channel, commands[t].where.name()
+            );
+        end
+        $fatal(1, "commands without a status after %0d cycles", limit);
+      end
+    end while (!all);
+    tick(5);
+    if (level.queued != 0 || level.reserved != 0 || level.statuses != 0 || status_valid) begin
+      $fatal(1, "queue not empty: %0d queued, %0d reserved, %0d statuses", level.queued,
+             level.reserved, level.statuses);
+    end
+    checks++;
+  endtask
+
+  function automatic longint unsigned ahead(int unsigned samples);
+    return lane_now + samples;
+  endfunction
+
+  initial begin
+    longint unsigned next_index[Channels];
+    int unsigned slverr_before;
+
+    $urandom(5);
+    push_cmd = '0;
+    for (int l = 0; l < Lanes; l++) lane_status[l] = '0;
+    tick(3);
+    rst_ni = 1'b1;
+
+    // MANY CHANNELS, MIXED OUTCOMES
+    for (int c = 0; c < Channels; c++) next_index[c] = 0;
+    for (int i = 0; i < 600; i++) begin
+      int unsigned ch;
+      int unsigned kind;
+      ch   = $urandom_range(0, Channels - 1);
+      kind = $urandom_range(0, 19);
+      if (kind == 0) begin
+        push_command($urandom_range(Channels, 127), ahead(100));
+      end else if (kind == 1) begin
+        push_command(ch, ahead(500) + i, $urandom_range(0, 1) ? AdjustLimit + 1 : -AdjustLimit - 1);
+      end else if (kind == 2 && prev_valid[ch]) begin
+        push_command(ch, prev_index[ch] - $urandom_range(0, 3));
+      end else if (kind == 3) begin
+        push_command(ch, ahead(0) - $urandom_range(1, 50));
+      end else begin
+        longint unsigned index;
+        index = ahead($urandom_range(20, 400));
+        if (prev_valid[ch] && index <= prev_index[ch]) index = prev_index[ch] + 1;
+        push_command(ch, index, $urandom_range(0, 1) ? AdjustLimit : -AdjustLimit);
+      end
+      tick($urandom_range(0, 4));
+    end
+    wait_all_done(20_000);
+
+    // A SATURATED CHANNEL DOES NOT HOLD OTHERS
+    // Channel 5 receives 40 commands far ahead of lane time. Commands for the
+    // other channels of its lane and of other lanes must reach their lanes at once.
+    lane_ready_percent = 100;
+    for (int k = 0; k < 40; k++) push_command(5, ahead(6000) + 10 * k);
+    watch_channel = 7;
+    for (int i = 0; i < 100; i++) begin
+      push_command(7, ahead(10));
+      push_command($urandom_range(12, 71), ahead($urandom_range(30, 200)) + i);
+    end
+    $display("channel 7 waited at most %0d cycles", max_wait);
+    if (max_wait > 40)
+      $fatal(1, "channel 7 waited %0d cycles behind a saturated channel", max_wait);
+    checks++;
+    wait_all_done(20_000);
+
+    // FULL QUEUE GIVES SLVERR
+    // The host stops reading outcomes. Every push holds a status entry, so the
+    // 65th push fails and succeeds again once one outcome is read.
+    pop_percent   = 0;
+    slverr_before = slverr_pushes;
+    for (int k = 0; k < Depth; k++) begin
+      push_command(k % Channels, ahead(3000) + 10 * k);
+    end
+    for (int k = 0; k < 3; k++) push_command(70, ahead(4000) + k);
+    push_command(200, 0);
+    if (slverr_pushes - slverr_before != 4 || level.reserved != Depth) begin
+      $fatal(1, "full queue: %0d SLVERR pushes, %0d reserved", slverr_pushes - slverr_before,
+             level.reserved);
+    end
+    checks++;
+    tick(3100);
+    pop_percent = 100;
+    tick(5);
+    wait_all_done(20_000);
+
+    // FLUSH ON STOP, START AND BAND TIME LOSS
+    lane_ready_percent  = 30;
+    lane_answer_percent = 20;
+    for (int k = 0; k < 30; k++) begin
+      push_command(3, ahead(2000) + 50 * k);
+      push_command(40, ahead(2000) + 50 * k);
+      push_command(15, ahead(100) + 3 * k);
+    end
+    tick(20);
+    channel_event(3, 1);
+    push_command(3, ahead(2000));
+    tick(50);
+    channel_event(3, 0);
+    push_command(3, 5);
+    push_command(3, ahead(300));
+    band_lost = 2'b10;
+    for (int c = 36; c < Channels; c++) flush_requests.push_back(c);
+    tick();
+    band_lost = 2'b00;
+    for (int k = 0; k < 5; k++) push_command(40, ahead(200) + k);
+    lane_ready_percent  = 100;
+    lane_answer_percent = 100;
+    wait_all_done(20_000);
+    stopped[3] = 0;
+
+    // FLUSH DURING A DISPATCH
+    // The event lands at each cycle of the dispatch that follows a push. A
+    // command presented after the event would be caught by the lane model.
+    for (int offset = 0; offset < 8; offset++) begin
+      push_command(20 + offset, ahead(500));
+      tick(offset);
+      channel_event(20 + offset, 0);
+      tick(20);
+    end
+    wait_all_done(20_000);
+
+    // PUSHES RACING FLUSHES
+    // A push in progress when its channel is flushed may be flushed or kept, and
+    // every command still receives exactly one status.
+    for (int i = 0; i < 60; i++) begin
+      int unsigned ch;
+      ch = $urandom_range(0, 11);
+      fork
+        push_command(ch, ahead(300) + i);
+        begin
+          tick($urandom_range(0, 4));
+          if (pushing_tag != 0 && commands.exists(
+                  pushing_tag
+              ) && commands[pushing_tag].where == Queued) begin
+            commands[pushing_tag].where = Racing;
+          end
+          chan_event_channel = channel_t'(ch);
+          chan_event = 1'b1;
+          flush_requests.push_back(ch);
+          tick();
+          chan_event = 1'b0;
+        end
+      join
+      tick($urandom_range(0, 30));
+    end
+    wait_all_done(20_000);
+
+    // RESET IN MID-OPERATION
+    lane_answer_percent = 10;
+    for (int k = 0; k < 20; k++) push_command(k, ahead(500));
+    #0.3 rst_ni = 1'b0;
+    #0.2;
+    if (lane_valid !== '0 || status_valid !== 1'b0 || lane_status_ready !== '0) begin
+      $fatal(1, "outputs active in reset");
+    end
+    checks++;
+    commands.delete();
+    for (int c = 0; c < Channels; c++) begin
+      queued[c].delete();
+      prev_valid[c] = 0;
+      last_applied_order[c] = 0;
+      last_flushed_order[c] = 0;
+    end
+    reserved = 0;
+    lane_answer_percent = 100;
+    tick(3);
+    if (level.queued != 0 || level.reserved != 0 || level.statuses != 0)
+      $fatal(1, "levels in reset");
+    // a push in the first cycle after reset
+    rst_ni = 1'b1;
+    push_command(9, ahead(100));
+    push_command(9, ahead(50));
+    wait_all_done(5_000);
+
+    if (checks < 1000 || outcomes[CmdFlushed] == 0 || outcomes[CmdLate] == 0 ||
+        outcomes[CmdApplied] == 0 || outcomes[CmdStopped] == 0 || outcomes[CmdBadChannel] == 0 ||
+        outcomes[CmdAdjustRange] == 0 || outcomes[CmdNotAfterPrevious] == 0) begin
+      $fatal(1, "coverage short: %0d checks, outcomes %p", checks, outcomes);
+    end
+    $display("dma_cmdq: %0d checks, %0d statuses (%0d applied, %0d late, %0d flushed), %0d cycles",
+             checks, popped, outcomes[CmdApplied], outcomes[CmdLate], outcomes[CmdFlushed], cycles);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

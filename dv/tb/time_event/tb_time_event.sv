@@ -1,0 +1,345 @@
+// Event timestamps, event records and the epoch schedule of nen_time against the reference model.
+`timescale 1ns / 1ps
+
+module tb_time_event;
+  import nen_pkg::*;
+  import time_ref_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 300_000;
+  localparam int unsigned Inputs = 4;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  time_cfg_t cfg;
+  time_commit_t commit;
+  time_t time_base;
+  logic pps;
+  logic pps_edge;
+  logic [PpsErrorWidth-1:0] pps_error;
+  time_status_t status;
+  logic [Inputs-1:0] event_pins = '0;
+  logic rec_valid;
+  logic rec_ready;
+  record_t rec;
+  epoch_sched_t epoch;
+  logic epoch_advance = 1'b0;
+
+  always #1.3 clk = !clk;
+
+  nen_time #(
+      .CFG(NEN_CFG_DEFAULT)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .commit_i       (commit),
+      .time_o         (time_base),
+      .pps_o          (pps),
+      .pps_edge_o     (pps_edge),
+      .pps_error_o    (pps_error),
+      .status_o       (status),
+      .event_i        (event_pins),
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (rec_ready),
+      .rec_o          (rec),
+      .epoch_o        (epoch),
+      .epoch_advance_i(epoch_advance)
+  );
+
+  // ==========================================================================
+  // REFERENCE
+  // ==========================================================================
+  typedef struct {
+    time_bits_t  stamp;
+    bit          level;
+    int unsigned count;
+  } event_t;
+
+  time_ref model = new();
+  time_bits_t history[longint unsigned];
+  event_t expected[Inputs][$];  // every detected edge, by input
+  int unsigned hits[Inputs];
+  int unsigned records[Inputs];
+  int unsigned last_count[Inputs];
+  longint unsigned checks = 0;
+  longint unsigned cycles = 0;
+  logic in_reset = 1'b1;
+  bit ready_random = 1'b0;
+
+  // pin changes written in cycle m are sampled by the first synchronizer
+  // stage at the edge that ends it, so their timestamp is TB(m+1)
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     pin;
+    bit              level;
+  } change_t;
+  change_t changes[$];
+
+  function automatic bit detects(int unsigned pin, bit level);
+    if (!cfg.event_enable[pin]) return 0;
+    case (cfg.event_edge[pin])
+      EdgeRising: return level;
+      EdgeFalling: return !level;
+      EdgeBoth: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
+    if (!in_reset) begin
+      if (time_base !== time_t'(model.tb)) begin
+        $fatal(1, "cycle %0d: time base %h, expected %h", model.m, time_base, model.tb);
+      end
+      checks++;
+      history[model.m] = model.tb;
+
+      // edges seen by the synchronizer
+      while (changes.size() != 0 && changes[0].cycle + 1 <= model.m) begin
+        change_t c;
+        c = changes.pop_front();
+        if (detects(c.pin, c.level)) begin
+          event_t e;
+          hits[c.pin]++;
+          e.stamp = history[c.cycle+1];
+          e.level = c.level;
+          e.count = hits[c.pin];
+          expected[c.pin].push_back(e);
+        end
+      end
+
+      // records
+      if (rec_valid && rec_ready) begin
+        rec_header_t header;
+        int unsigned pin;
+        event_t e;
+        header = rec_header_t'(rec[0]);
+        pin = header.source;
+        if (header.kind != RecEvent || pin >= Inputs || !header.flags.valid) begin
+          $fatal(1, "bad event record header %h", rec[0]);
+        end
+        // records of dropped events are missing, the others match exactly
+        while (expected[pin].size() != 0 && expected[pin][0].count < rec[1][95:64]) begin
+          void'(expected[pin].pop_front());
+        end
+        if (expected[pin].size() == 0) $fatal(1, "record for input %0d with no event", pin);
+        e = expected[pin].pop_front();
+        if (rec[1][95:64] !== e.count || header.index !== e.stamp[95:32] ||
+            rec[1][31:0] !== e.stamp[31:0] || rec[1][32] !== e.level ||
+            rec[1][127:96] !== '0 || rec[1][63:33] !== '0 || rec[2] !== '0 || rec[3] !== '0) begin
+          $fatal(1, "input %0d event %0d: record %h %h, expected stamp %h level %b", pin, e.count,
+                 rec[0], rec[1], e.stamp, e.level);
+        end
+        if (e.count <= last_count[pin]) $fatal(1, "input %0d records out of order", pin);
+        last_count[pin] = e.count;
+        records[pin]++;
+        checks++;
+      end
+
+      // epoch schedule
+      if (epoch.valid !== epoch_expect_valid) begin
+        $fatal(1, "cycle %0d: epoch valid %b, expected %b", model.m, epoch.valid,
+               epoch_expect_valid);
+      end
+      if (epoch.valid && (epoch.number !== epoch_number || epoch.band0_index !== epoch_index ||
+                          epoch.band1_index !== epoch_index + epoch_offset)) begin
+        $fatal(1, "epoch %0d %h %h, expected %0d %h %h", epoch.number, epoch.band0_index,
+               epoch.band1_index, epoch_number, epoch_index, epoch_index + epoch_offset);
+      end
+      checks++;
+      model.advance();
+    end
+  end
+
+  always @(negedge clk) begin
+    rec_ready <= ready_random ? ($urandom_range(0, 3) == 0) : 1'b1;
+  end
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  // epoch expectation, updated by the stimulus in the cycle it acts
+  bit epoch_expect_valid = 0;
+  int unsigned epoch_number;
+  longint unsigned epoch_index;
+  longint epoch_offset;
+
+  task automatic tick(int unsigned n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic steer(bit [31:0] rate, time_bits_t step);
+    commit_t c;
+    c = '{default: 0};
+    c.rate_valid = 1;
+    c.rate = rate;
+    c.phase_valid = 1;
+    c.phase = step;
+    cfg.rate = rate;
+    cfg.phase_step = step;
+    commit.rate = 1'b1;
+    commit.phase = 1'b1;
+    model.commit(c);
+    tick();
+    commit = '0;
+  endtask
+
+  // toggle one pin at a random point of the current cycle, at least two cycles
+  // after its previous change
+  task automatic pin_driver(int unsigned pin, int unsigned changes_to_make, int unsigned gap_min,
+                            int unsigned gap_max);
+    for (int i = 0; i < changes_to_make; i++) begin
+      change_t c;
+      tick($urandom_range(gap_min, gap_max));
+      #($urandom_range(1, 11) * 0.1);
+      c.cycle = model.m;
+      c.pin = pin;
+      c.level = !event_pins[pin];
+      event_pins[pin] = c.level;
+      changes.push_back(c);
+    end
+  endtask
+
+  task automatic drive_pins(int unsigned each, int unsigned gap_min, int unsigned gap_max);
+    fork
+      pin_driver(0, each, gap_min, gap_max);
+      pin_driver(1, each, gap_min, gap_max);
+      pin_driver(2, each, gap_min, gap_max);
+      pin_driver(3, each, gap_min, gap_max);
+    join
+    tick(20);
+  endtask
+
+  task automatic expect_no_loss();
+    for (int i = 0; i < Inputs; i++) begin
+      if (records[i] != hits[i])
+        $fatal(1, "input %0d: %0d records for %0d events", i, records[i], hits[i]);
+    end
+    if (status.event_dropped != 0) $fatal(1, "events dropped with an idle ring");
+    checks++;
+  endtask
+
+  task automatic epoch_commit(bit enable, longint unsigned first, int unsigned period, int offset);
+    cfg.epoch_enable = enable;
+    cfg.epoch_first = first;
+    cfg.epoch_period = period;
+    cfg.epoch_band1_offset = offset;
+    commit.epoch = 1'b1;
+    tick();
+    commit = '0;
+    epoch_expect_valid = 0;
+    tick();
+    // valid two cycles after the commit
+    epoch_expect_valid = enable;
+    epoch_number = 0;
+    epoch_index = first;
+    epoch_offset = offset;
+  endtask
+
+  task automatic epoch_step();
+    epoch_advance = 1'b1;
+    tick();
+    epoch_advance = 1'b0;
+    epoch_expect_valid = 0;
+    tick();
+    epoch_expect_valid = 1;
+    epoch_number++;
+    epoch_index += cfg.epoch_period;
+  endtask
+
+  initial begin
+    int unsigned total;
+
+    $urandom(11);
+    cfg = '0;
+    cfg.rate = TimeRateNominal;
+    commit = '0;
+    tick(3);
+    rst_ni   = 1'b1;
+    in_reset = 1'b0;
+    tick(10);
+
+    // RISING EDGES, ALWAYS READY
+    cfg.event_enable = '1;
+    cfg.event_edge   = {EdgeRising, EdgeRising, EdgeRising, EdgeRising};
+    drive_pins(60, 8, 60);
+    expect_no_loss();
+
+    // MIXED EDGES WITH STEERING BETWEEN EVENTS
+    cfg.event_edge   = {EdgeBoth, EdgeFalling, EdgeRising, EdgeBoth};
+    cfg.event_enable = 4'b1011;
+    fork
+      drive_pins(80, 6, 40);
+      begin
+        for (int i = 0; i < 60; i++) begin
+          tick($urandom_range(5, 40));
+          steer($urandom_range(32'h1000_0000, 32'h3000_0000), {64'b0, $urandom});
+        end
+      end
+    join
+    expect_no_loss();
+
+    // BACKPRESSURE AND DENSE EVENTS, SOME DROPPED
+    cfg.event_enable = '1;
+    cfg.event_edge = {EdgeBoth, EdgeBoth, EdgeBoth, EdgeBoth};
+    ready_random = 1;
+    drive_pins(200, 2, 6);
+    ready_random = 0;
+    tick(40);
+    total = 0;
+    for (int i = 0; i < Inputs; i++) total += hits[i] - records[i];
+    if (status.event_dropped == 0 || 32'(total) != status.event_dropped) begin
+      $fatal(1, "dropped counter %0d, expected %0d and nonzero", status.event_dropped, total);
+    end
+    checks++;
+
+    // EPOCH SCHEDULE
+    epoch_commit(1, 64'h0000_0001_ffff_ff00, 48_000, -1234);
+    for (int i = 0; i < 20; i++) begin
+      tick($urandom_range(0, 5));
+      epoch_step();
+    end
+    epoch_commit(1, 64'h7fff_ffff_ffff_0000, 32'hffff_0000, 5000);
+    for (int i = 0; i < 5; i++) epoch_step();
+    epoch_commit(0, 64'h10, 10, 0);
+    tick(10);
+
+    // RESET IN MID-RUN, THEN AN EVENT AT ONCE
+    ready_random = 1;
+    fork
+      pin_driver(2, 4, 1, 3);
+    join_none
+    tick(3);
+    #0.5 rst_ni = 1'b0;
+    in_reset = 1'b1;
+    tick(2);
+    disable fork;
+    if (rec_valid !== 1'b0 || time_base !== '0 || epoch.valid !== 1'b0) begin
+      $fatal(1, "outputs not reset");
+    end
+    checks++;
+    model.reset();
+    history.delete();
+    changes.delete();
+    for (int i = 0; i < Inputs; i++) begin
+      expected[i].delete();
+      hits[i] = 0;
+      records[i] = 0;
+      last_count[i] = 0;
+    end
+    ready_random = 0;
+    event_pins   = '0;
+    tick(3);
+    rst_ni   = 1'b1;
+    in_reset = 1'b0;
+    drive_pins(5, 2, 10);
+    expect_no_loss();
+
+    if (checks < 1000) $fatal(1, "too few checks: %0d", checks);
+    $display("time_event: %0d checks, %0d cycles", checks, cycles);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
