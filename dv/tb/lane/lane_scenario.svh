@@ -1,0 +1,424 @@
+  // Directed corner cases first on one context, then every context at once with random commands and epochs.
+
+  int unsigned epoch_number;
+  longint      last_command[Contexts];
+  bit          epochs_on;
+
+  // model caught up with everything the lane has reported for the context
+  task automatic sync(int c);
+    int unsigned waited = 0;
+    while (work[c].size() > 0 || ctx_in_flight[c]) begin
+      @(posedge clk);
+      check(++waited < 400000, $sformatf("ctx %0d never caught up", c));
+    end
+  endtask
+
+  // One epoch per block, two blocks ahead of the writer. Most fall on the first sample of the block, which latches
+  // every context at its swap into that block, and one in eight falls inside the block. A block cannot take two,
+  // because the lane closes an epoch only when every context has reached it, which needs its block published.
+  task automatic epoch_driver();
+    longint last_block = -1;
+    forever begin
+      longint block;
+      @(negedge clk);
+      if (!epochs_on || !rst_n || !u_ring.published_valid) continue;
+      block = u_ring.published + 2;
+      if (block <= last_block) continue;
+      send_epoch(block * 512 + ((pick(8) == 0) ? 1 + longint'(pick(511)) : 0), epoch_number++);
+      last_block = block;
+    end
+  endtask
+
+  // sample of the first dump at least lead samples past the cursor, with the model caught up
+  function automatic longint future_dump(int c, longint lead);
+    int unsigned epoch_count = int'(nen_model_state_field(model[c], StateD));
+    int unsigned periods = int'(nen_model_state_field(model[c], StateN_periods));
+    longint e = predict_epoch(c, epoch_count);
+    while (e >= 0 && e < ctx_cursor[c] + lead) begin
+      epoch_count += periods;
+      e = predict_epoch(c, epoch_count);
+    end
+    check(e >= 0, $sformatf("ctx %0d: no dump ahead", c));
+    return e;
+  endfunction
+
+  // first sample of the next code period at least lead samples past the cursor
+  function automatic longint future_epoch(int c, longint lead);
+    int unsigned epoch_count = int'(nen_model_state_field(model[c], StateE)) + 1;
+    longint e = predict_epoch(c, epoch_count);
+    while (e >= 0 && e < ctx_cursor[c] + lead) e = predict_epoch(c, ++epoch_count);
+    check(e >= 0, $sformatf("ctx %0d: no code epoch ahead", c));
+    return e;
+  endfunction
+
+  function automatic nco_cmd_t adjust_command(longint index, longint chips_q48);
+    nco_cmd_t x = plain_command(index);
+    x.code_adjust = CodeAdjWidth'(chips_q48);
+    return x;
+  endfunction
+
+  // ==========================================================================
+  // ONE CONTEXT
+  // ==========================================================================
+
+  task automatic lone_context();
+    chan_cfg_t cfg;
+    nco_cmd_t x;
+    longint e;
+    longint base;
+    int c = 0;
+
+    // writer runs ahead, then a context starts several blocks behind it
+    publish_lead = 100;
+    publish_limit = 9;
+    wait (u_ring.published == 9);
+    cfg = make_cfg(c, 3, ModeScalar, 127, rate_step(4.0), 1);
+    start_context(c, cfg);
+    publish_lead = 4;
+    publish_limit = 64'h7fff_ffff;
+    wait_cursor(c, 6 * 512);
+    sync(c);
+
+    // commands mid-block on an even and an odd sample, steps and carrier only
+    base = (ctx_cursor[c] / 512 + 3) * 512;
+    x = plain_command(base + 100);
+    x.set_carr_step = 1'b1;
+    x.carr_step = 32'sd12345678;
+    send_command(c, x);
+    x = plain_command(base + 201);
+    x.set_code_step = 1'b1;
+    x.code_step = CodeFracWidth'(rate_step(4.1));
+    x.carr_adjust = -32'sd1073741824;
+    send_command(c, x);
+    wait_cursor(c, base + 512);
+    sync(c);
+
+    // a dump and a command on the same sample, which closes the integration at that sample
+    e = future_dump(c, 1536);
+    x = plain_command(e);
+    x.set_carr_step = 1'b1;
+    x.carr_step = -32'sd2222222;
+    send_command(c, x);
+    wait_cursor(c, e + 1024);
+    sync(c);
+
+    // scalar to vector mid-integration, then back to hybrid
+    e = future_dump(c, 1536 + 300);
+    x = plain_command(e - 300);
+    x.set_mode = 1'b1;
+    x.mode = ModeVector;
+    send_command(c, x);
+    x = plain_command(e + 700);
+    x.set_mode = 1'b1;
+    x.mode = ModeHybrid;
+    send_command(c, x);
+    wait_cursor(c, e + 2048);
+    sync(c);
+
+    // a -1 chip move just after a code epoch and a +1 chip move just before the next
+    e = future_epoch(c, 1536);
+    send_command(c, adjust_command(e + 3, -64'sd281474976710656));
+    wait_cursor(c, e + 4);
+    sync(c);
+    e = future_epoch(c, 1536);
+    send_command(c, adjust_command(e - 3, 64'sd281474976710656));
+    wait_cursor(c, e + 1024);
+    sync(c);
+
+    // plus and minus two chips, beyond two chips, and two backward moves too close together
+    base = (ctx_cursor[c] / 512 + 3) * 512;
+    send_command(c, adjust_command(base + 17, 64'sd562949953421312));
+    send_command(c, adjust_command(base + 18, -64'sd562949953421312));
+    send_command(c, adjust_command(base + 40, 64'sd562949953421313));
+    send_command(c, adjust_command(base + 41, -64'sd562949953421313));
+    wait_cursor(c, base + 512);
+    sync(c);
+    // with the code stopped from the first sample of a block, the second -2 chip move would leave the window
+    base = (ctx_cursor[c] / 512 + 3) * 512;
+    x = adjust_command(base, -64'sd562949953421312);
+    x.set_code_step = 1'b1;
+    x.code_step = '0;
+    send_command(c, x);
+    send_command(c, adjust_command(base + 1, -64'sd562949953421312));
+    wait_cursor(c, base + 512);
+    sync(c);
+    x = plain_command(ctx_cursor[c] + 1536 + 7);
+    x.set_code_step = 1'b1;
+    x.code_step = CodeFracWidth'(rate_step(4.0));
+    send_command(c, x);
+    wait_cursor(c, ctx_cursor[c] + 2560);
+    sync(c);
+
+    // late: one for a sample already processed, one for a sample in the block now in flight
+    x = plain_command(ctx_cursor[c] - 10);
+    send_command(c, x);
+    while (!ctx_in_flight[c]) @(posedge clk);
+    x = plain_command(passes[c][$].start + 300);
+    send_command(c, x);
+    wait_cursor(c, ctx_cursor[c] + 1024);
+    sync(c);
+
+    // a command for a channel of another lane, and a commit for one, which is taken and ignored
+    x = plain_command(ctx_cursor[c] + 5000);
+    x.channel = channel_t'(BaseChannel + 12);
+    send_command(-1, x);
+    begin
+      int unsigned events_before = events_seen;
+      @(negedge clk);
+      commit.channel = channel_t'(BaseChannel - 1);
+      commit.action = CommitStop;
+      commit.cfg = '0;
+      commit_valid = 1'b1;
+      do @(posedge clk); while (!commit_ready);
+      @(negedge clk);
+      commit_valid = 1'b0;
+      wait_cycles(100);
+      check(events_seen == events_before && ctx_enabled[c], "a foreign commit changed the lane");
+    end
+
+    // stop and restart between a dump and its update, then the stale update
+    loop_on = 1'b0;
+    while (!(ctx_waiting[c] && !ctx_in_flight[c])) @(posedge clk);
+    sync(c);
+    begin
+      loop_update_t stale;
+      stale.channel = channel_t'(BaseChannel + c);
+      stale.generation = channel_gen_t'(nen_model_state_field(model[c], StateGeneration));
+      stale.carr_correction = 32'sd777;
+      stale.code_correction = 48'sd555;
+      stop_context(c);
+      pending_loop.delete();
+      cfg = make_cfg(c, ctx_cursor[c] / 512 + 2, ModeScalar, 255, rate_step(6.0), 2);
+      start_context(c, cfg);
+      send_update(stale);
+      wait_cycles(50);
+      check(!ctx_waiting[c], "restarted context waits");
+    end
+    loop_on = 1'b1;
+    wait_cursor(c, longint'(cfg.start_block) * 512 + 3 * 512);
+    sync(c);
+
+    // update commit: new taps and N from the next pass
+    cfg.tap_offset[TapEarly] = -10'sd20;
+    cfg.tap_offset[TapLate] = 10'sd20;
+    cfg.int_periods = 3;
+    send_commit(c, CommitUpdate, cfg);
+    wait_cursor(c, ctx_cursor[c] + 4 * 512);
+    sync(c);
+    stop_context(c);
+  endtask
+
+  // ==========================================================================
+  // ALL CONTEXTS
+  // ==========================================================================
+
+  task automatic full_lane(int unsigned blocks);
+    chan_cfg_t cfg;
+    longint first = u_ring.published + 2;
+    longint stop_at;
+    real rates[4] = '{5.115, 8.0, 10.23, 12.0};
+    int unsigned lengths[4] = '{63, 1023, 255, 511};
+    chan_mode_e modes[3] = '{ModeScalar, ModeVector, ModeHybrid};
+
+    publish_lead = 3;
+    publish_interval = 200;
+    for (int c = 0; c < Contexts; c++) begin
+      cfg = make_cfg(c, first + pick(3), modes[c % 3], lengths[c % 4], rate_step(rates[pick(4)]), 1 + pick(2));
+      start_context(c, cfg);
+    end
+    epochs_on = 1'b1;
+    stop_at = (first + longint'(blocks)) * 512;
+
+    // damaged blocks, and a band generation that changes halfway
+    flag_permille = 120;
+    band_generation = 8'd3;
+
+    // random commands a few blocks ahead of each context, within the slot limit
+    while (u_ring.published < first + longint'(blocks) - 4) begin
+      int c = int'(pick(Contexts));
+      int outstanding = 0;
+      nco_cmd_t x;
+      if (u_ring.published == first + longint'(blocks) / 2) band_generation = 8'd4;
+      foreach (sent[c][k]) if (!sent[c][k].has_status) outstanding++;
+      if (outstanding < 2 && ctx_enabled[c]) begin
+        // a channel's commands name increasing samples, as the command queue guarantees
+        longint at = ctx_cursor[c] + 1024 + longint'(pick(1024));
+        if (at <= last_command[c]) at = last_command[c] + 1 + longint'(pick(300));
+        last_command[c] = at;
+        x = plain_command(at);
+        if (pick(2) == 0) begin
+          x.set_carr_step = 1'b1;
+          x.carr_step = ctx_cfg[c].carr_step + $signed(32'(pick(20001))) - 32'sd10000;
+        end
+        if (pick(3) == 0) begin
+          x.set_code_step = 1'b1;
+          x.code_step = ctx_cfg[c].code_step + CodeFracWidth'(pick(100000));
+        end
+        x.carr_adjust = (pick(3) == 0) ? $signed(next_random()) : 32'sd0;
+        case (pick(12))
+          0, 1, 2: x.code_adjust = CodeAdjWidth'(longint'($signed(next_random())) * 131072);
+          3: x.code_adjust = CodeAdjWidth'((pick(2) == 0) ? 64'sd562949953421312 : -64'sd562949953421312);
+          4: x.code_adjust = CodeAdjWidth'((pick(2) == 0) ? 64'sd562949953421313 : -64'sd562949953421313);
+          default: x.code_adjust = '0;
+        endcase
+        if (pick(8) == 0) begin
+          x.set_mode = 1'b1;
+          x.mode = modes[pick(3)];
+        end
+        send_command(c, x);
+      end
+      if (pick(40) == 0) begin
+        c = int'(pick(Contexts));
+        cfg = ctx_cfg[c];
+        cfg.tap_offset[TapPrompt] = tap_offset_t'(pick(9)) - 4;
+        cfg.int_periods = IntPeriodsWidth'(1 + pick(3));
+        send_commit(c, CommitUpdate, cfg);
+      end
+      wait_cycles(50 + pick(300));
+    end
+    epochs_on = 1'b0;
+    flag_permille = 0;
+    wait (epoch_block < 0);
+    for (int c = 0; c < Contexts; c++) wait_cursor(c, stop_at);
+
+    // time loss with no pass in flight: every enabled context stops and its slots are flushed
+    scheduler_on = 1'b0;
+    begin
+      bit busy = 1'b1;
+      while (busy) begin
+        @(posedge clk);
+        busy = 1'b0;
+        for (int c = 0; c < Contexts; c++) if (ctx_in_flight[c]) busy = 1'b1;
+      end
+    end
+    for (int c = 0; c < Contexts; c++) begin
+      if (ctx_enabled[c] && pick(2) == 0) send_command(c, plain_command(ctx_cursor[c] + 4096));
+    end
+    @(negedge clk);
+    time_lost = 1'b1;
+    interference.push_back(cycle);
+    for (int c = 0; c < Contexts; c++) last_stop_cycle[c] = cycle + 1;
+    for (int c = 0; c < Contexts; c++) begin
+      work[c].push_back('{kind: WorkTimeLost, done: '0, update: '0, cfg: '0, pass_start: 0});
+      if (ctx_enabled[c]) ctx_stop_kind[c] = LatchStopped;
+    end
+    @(negedge clk);
+    time_lost = 1'b0;
+    wait_cycles(200);
+    for (int c = 0; c < Contexts; c++) check(!ctx_enabled[c], $sformatf("ctx %0d still enabled after a time loss", c));
+    scheduler_on = 1'b1;
+  endtask
+
+  // A context restarted after a time loss dumps under the generation of its new start.
+  task automatic restart_after_time_loss();
+    chan_cfg_t cfg;
+    cfg = make_cfg(7, u_ring.published + 1, ModeScalar, 63, rate_step(12.0), 1);
+    start_context(7, cfg);
+    wait_cursor(7, longint'(cfg.start_block) * 512 + 2048);
+    sync(7);
+    stop_context(7);
+    sync(7);
+  endtask
+
+  // ==========================================================================
+  // OVERRUN
+  // ==========================================================================
+
+  // The writer laps a held context, whose next pass reads an overwritten block, dumps with the flag and stops.
+  task automatic overrun();
+    chan_cfg_t cfg;
+    longint block;
+    int c = 5;
+    int unsigned waited = 0;
+    publish_lead = 100;
+    publish_interval = 100;
+    cfg = make_cfg(c, u_ring.published + 1, ModeVector, 63, rate_step(12.0), 1);
+    start_context(c, cfg);
+    wait_cursor(c, longint'(cfg.start_block) * 512 + 1024);
+    hold_block[c] = -1;
+    wait_cycles(2);
+    sync(c);
+    block = ctx_cursor[c] / 512;
+    hold_block[c] = block - 1;
+    send_command(c, plain_command((block + 40) * 512 + 9));
+    wait (u_ring.published >= block + 16);
+    begin
+      block_flags_t f = '0;
+      f.overrun = 1'b1;
+      block_flags[block] = f;
+      nen_model_ring_flags(model_ring, block, 0, 0, 1, 0, int'(band_generation));
+    end
+    overrun_expected[c] = 1'b1;
+    hold_block[c] = 64'h7fff_ffff_ffff_ffff;
+    while (ctx_enabled[c]) begin
+      @(posedge clk);
+      check(++waited < 20000, "overrun context never stopped");
+    end
+    sync(c);
+    check(overruns_seen == 1, "overrun pass not seen");
+
+    // it starts again cleanly
+    publish_lead = 4;
+    cfg = make_cfg(c, u_ring.published + 1, ModeScalar, 127, rate_step(8.0), 1);
+    start_context(c, cfg);
+    wait_cursor(c, longint'(cfg.start_block) * 512 + 2048);
+    sync(c);
+    stop_context(c);
+    sync(c);
+  endtask
+
+  // ==========================================================================
+  // RESET UNDER TRAFFIC
+  // ==========================================================================
+
+  // The lane resets with three contexts running. Every context then restarts from the lane's reset state, the first
+  // commit offered in the first cycle after the reset.
+  task automatic reset_under_traffic();
+    chan_cfg_t cfg;
+    for (int c = 0; c < 3; c++) begin
+      cfg = make_cfg(c, u_ring.published + 1, (c == 1) ? ModeVector : ModeScalar, 127, rate_step(6.0), 1);
+      start_context(c, cfg);
+    end
+    wait_cursor(0, ctx_cursor[0] + 1536 + pick(512));
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int c = 0; c < Contexts; c++) begin
+      work[c].delete();
+      deferred[c].delete();
+      passes[c].delete();
+      sent[c].delete();
+      lane_dumps[c].delete();
+      model_dumps[c].delete();
+      lane_latches[c].delete();
+      model_latches[c].delete();
+      epochs_open[c].delete();
+      ctx_enabled[c] = 1'b0;
+      ctx_in_flight[c] = 1'b0;
+      ctx_waiting[c] = 1'b0;
+      ctx_resume[c] = 1'b0;
+      updates_expected[c] = 0;
+      updates_seen[c] = 0;
+      last_command[c] = 0;
+      model[c] = nen_model_chan_new(BaseChannel + c);
+    end
+    pending_loop.delete();
+    rst_n = 1'b1;
+    cfg = make_cfg(4, u_ring.published + 1, ModeScalar, 255, rate_step(10.0), 2);
+    start_context(4, cfg);
+    wait_cursor(4, longint'(cfg.start_block) * 512 + 4096);
+    sync(4);
+    stop_context(4);
+    sync(4);
+  endtask
+
+  task automatic run_scenario();
+    fork
+      epoch_driver();
+    join_none
+    lone_context();
+    reset_under_traffic();
+    full_lane(80);
+    restart_after_time_loss();
+    overrun();
+  endtask
