@@ -538,3 +538,258 @@ top-up at about one chip per cycle, run under the current pass.
 
 Both figures come from the lane unit testbench with the ring answering within three cycles and loop updates
 returning 64 cycles after their dump.
+
+Scheduling
+----------
+
+Each band has one ``nen_lane_sched``. It decides which context each of the band's lanes runs next and tells the
+band's ring which blocks the lanes still need. For every context it keeps the cursor, the block and offset of the next
+sample the context must process, in flops, together with four flags: enabled, in flight, waiting for a loop update
+and resuming. ``CtxStart`` sets the cursor to offset 0 of the start block, and every ``done`` replaces the cursor with
+the one the lane reports.
+
+Ready rule
+~~~~~~~~~~
+
+A context is ready when all of these hold:
+
+* it is enabled;
+* its cursor block is published, that is, not later than the ring's newest complete block;
+* it waits for no loop update;
+* no pass of it is in flight. A pass is in flight from the cycle the scheduler offers it until its ``done`` arrives,
+  so a context is never dispatched again before its previous pass is written back, however far behind the writer it
+  is.
+
+Cursor and published block are compared as 55-bit serial numbers, which is exact while the two are less than 2^54
+blocks apart. The 55-bit difference is split into a 32-bit and a 23-bit subtract, and the borrow between them is
+folded into the next stage, so no stage holds more than one 32-bit operation.
+
+Priority
+~~~~~~~~
+
+Each lane chooses among its own contexts (channel 12 L + k on lane L, context k). Resuming contexts, whose previous
+pass stopped at a dump and whose update has been written, go first. Within the resuming contexts, and within the
+others, the oldest cursor block wins, and contexts with equal cursor blocks are served round-robin, with one pointer
+for each of the two groups. Offsets do not count, because a context that does not resume always sits at offset 0 and
+a resumed pass always finishes its block. A lag of 16 blocks or more counts as 16, since such a block has left the
+ring anyway.
+
+The choice is made when the lane's output register is empty or being taken. The offer then stays unchanged until the
+lane takes it, so the lane should take a dispatch only when it can start loading it, or a context that becomes ready
+meanwhile waits behind the held offer.
+
+A change reaches the choice after a fixed delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input, in the cycle it is presented
+     - First offer that can reflect it
+   * - ``done_valid_i`` (cursor and flags)
+     - 3 cycles later
+   * - ``CtxStart`` in ``event_i``
+     - 3 cycles later
+   * - ``CtxUpdated`` in ``event_i``
+     - 1 cycle later
+   * - new ``published_block_i``
+     - 3 cycles later
+
+Bound
+~~~~~
+
+Take a ready context that holds the oldest cursor block among the enabled and in-flight contexts of its lane, with
+that block still in the ring (less than 16 blocks behind the published block). Its lane takes it before it takes
+2 (C - 1) + 1 passes of other contexts, with C contexts per lane, as long as no context of the lane is started
+meanwhile. That is 23 passes for twelve contexts. Every other context can pass it at most twice, with a pass that
+stops at a dump and the resumed pass that finishes the block, and one more offer may already be waiting in the
+output register. A context that is not the oldest waits in addition for the older ones to catch up, at most two
+passes for each block they are behind.
+
+Ring release
+~~~~~~~~~~~~
+
+``release_block_o`` and ``release_valid_o`` tell the ring which blocks the lanes may still read:
+
+* ``release_valid_o`` low: no context of the band is enabled or has a pass in flight, or no block has been published
+  yet. Every slot may be overwritten.
+* ``release_valid_o`` high: blocks before ``release_block_o`` may be overwritten, and ``release_block_o`` and later
+  blocks are still needed. With P the published block, ``release_block_o`` is the oldest cursor block among the
+  contexts that are enabled or have a pass in flight when that block lies from P - 15 to P. It is P + 1 when every
+  such cursor is ahead of P, and P - 16 when one lags by 16 blocks or more, so the ring marks every block it takes
+  over as overrun until that context reaches the overrun and stops.
+
+The output follows the context state five cycles late. During that time a cursor only moves forward, so the delayed
+value only holds blocks longer than needed, with one exception: a start block is covered five cycles after its
+``CtxStart``. A context started on the block that the writer is about to take over can therefore find it overrun and
+stop on its first pass, with the overrun status.
+
+What the lane must do
+~~~~~~~~~~~~~~~~~~~~~
+
+The proof assumes these rules of the lane. The testbench checks all of them on its lane models, and the scheduler's
+own assertions check the third.
+
+* Every accepted dispatch returns exactly one ``done``. After a full pass its cursor is offset 0 of the next block.
+  After a dump it is the dump sample in the same block, with ``wait_update``. A resumed pass runs to the end of its
+  block.
+* A dispatch whose block and offset differ from the context's position in the context RAM, because a start commit came
+  between the offer and the acceptance, or whose context is stopped, reads no samples. Its ``done`` carries the
+  context's position and ``stopped`` set exactly when the context is not enabled.
+* ``done`` only for a context with a pass in flight, and ``CtxUpdated`` only for a waiting context, in a cycle after
+  the ``done`` that set the wait.
+* A ``done`` and an event for the same context in one cycle apply in that order, so the event wins.
+
+Ports
+~~~~~
+
+``nen_lane_sched`` takes ``CFG`` (``ring_blocks``, ``lanes_per_band`` and ``contexts_per_lane`` are used),
+``LANES`` and ``CONTEXTS`` (default from ``CFG``), the types ``block_t``, ``dispatch_t``, ``done_t`` and ``event_t``
+(default ``block_num_t``, ``pass_dispatch_t``, ``pass_done_t`` and ``ctx_event_t``) and ``LOW_WIDTH``, the width of
+the low subtract (default 32). The proof narrows ``block_t`` and ``LOW_WIDTH``. Vectors carry one entry per lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width or type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - 1, 1
+     - core clock, active-low asynchronous reset
+   * - ``published_block_i``, ``published_valid_i``
+     - ``block_t``, 1
+     - newest complete block of the band's ring
+   * - ``release_block_o``, ``release_valid_o``
+     - ``block_t``, 1
+     - oldest block still needed by the band's lanes, as described above
+   * - ``dispatch_o``, ``dispatch_valid_o``, ``dispatch_ready_i``
+     - ``LANES`` x ``dispatch_t``, 1, 1
+     - next pass of each lane: context, cursor, and ``resume`` when it continues after a dump
+   * - ``done_i``, ``done_valid_i``
+     - ``LANES`` x ``done_t``, 1
+     - pass written back: context, new cursor, ``wait_update``, ``stopped``
+   * - ``event_i``, ``event_valid_i``
+     - ``LANES`` x ``event_t``, 1
+     - ``CtxStart`` with the start block, ``CtxStop``, ``CtxUpdated``
+
+In reset the scheduler offers nothing and ``release_valid_o`` is low. It leaves reset with every context disabled,
+and takes events from the first cycle after reset.
+
+Dump merge
+~~~~~~~~~~
+
+``nen_dump_merge`` takes the dump streams of the six lanes round-robin into one output register and presents it to
+nen_loop and nen_lock (valid and ready each) and to nen_dma (valid only). The register takes a new dump in the cycle
+in which both held copies leave, so with both sides ready it passes one dump per cycle. The record writer sees each
+dump exactly once, as a one-cycle ``dma_valid_o`` in the first cycle the dump is in the register, and never stalls
+the merge. A lane with a dump waiting is passed over at most five times, and each dump stays in the register for
+one cycle plus the longer of the loop and lock holds. With neither side holding, a lane waits at most five
+cycles for its dump. The merge accepts nothing in reset or in the first cycle after it, and a dump in the register at
+a reset is lost.
+
+``nen_dump_merge`` takes ``CFG``, ``LANES`` (default ``bands`` x ``lanes_per_band``) and the dump type ``item_t``
+(default ``dump_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width or type
+     - Meaning
+   * - ``lane_dump_i``, ``lane_valid_i``, ``lane_ready_o``
+     - ``LANES`` x ``item_t``, 1, 1
+     - dump of each lane's output FIFO
+   * - ``loop_dump_o``, ``loop_valid_o``, ``loop_ready_i``
+     - ``item_t``, 1, 1
+     - dump toward nen_loop
+   * - ``lock_dump_o``, ``lock_valid_o``, ``lock_ready_i``
+     - ``item_t``, 1, 1
+     - dump toward nen_lock
+   * - ``dma_dump_o``, ``dma_valid_o``
+     - ``item_t``, 1
+     - dump toward nen_dma, which takes or drops it in that cycle
+
+Scheduler proof and tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SymbiYosys checks the scheduler at two lanes of three contexts, with one task per group of properties in
+``dv/formal/sched.sby``. The properties are written once as single-expression assertions for the proof and once as
+concurrent SVA, which the scheduler testbench runs at full size. The lanes and the ring are free inputs, held only to
+the rules above, to a published block that advances by at most one per cycle, and to start blocks within 256 blocks
+of it. Block numbers are 12 bits wide in the proof, with the subtract split at bit 8, so the borrow between the two
+halves and the wrap of the block number are reached. A reset in mid-traffic is left to simulation.
+
+Every proof is bounded. An attempt to prove the ordering properties without a bound (abc pdr) did not converge in
+25 minutes. The times below were taken on a shared 8-core machine under heavy load, so the processor time is the
+better guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Engine, depth
+     - Result
+     - Wall clock, processor time
+   * - ``order``
+     - no dispatch of a context with a pass in flight, every offer of a ready context at its cursor with the right
+       ``resume``, and the scheduler's own assertions
+     - btormc, 16 cycles
+     - pass
+     - 14 min 45 s, 4 min 30 s
+   * - ``release``
+     - no release past a block that an enabled or in-flight context still needs (5 cycles after its start)
+     - btormc, 12 cycles
+     - pass
+     - 14 min 22 s, 4 min 10 s
+   * - ``wait``
+     - at most 2 (C - 1) + 1 = 5 passes of other contexts ahead of the oldest ready context
+     - btormc, 24 cycles
+     - pass
+     - 16 min 20 s, 5 min 58 s
+   * - ``cover``
+     - a second pass of one context, a resumed offer, a live release check, and a context passed over exactly 5
+       times (step 20), so the bound is reached
+     - smtbmc with yices, 24 cycles
+     - all reached
+     - 6 min 16 s, 1 min 42 s
+
+Sixteen cycles hold three complete rounds of offer, pass, ``done`` and the next offer of one context. The first
+release check falls at step 8, so the release task covers its first five checked cycles. The release task also
+passed at 16 cycles, in 18 minutes of processor time, which is too long to run on every change.
+
+The scheduler testbench runs three lanes of twelve contexts against behavioural lanes (a pass takes its samples at two
+per cycle plus 4 to 16 cycles, and the lane takes its next dispatch in the last 32 cycles of the running pass), loop
+updates 30 to 1,530 cycles after their dump, and a writer publishing one block every 4,096 cycles, then every 4,095.6
+cycles. A scoreboard of its own checks that each pass starts exactly where the context's previous pass ended, that no
+context is offered while it waits or has a pass in flight, the priority of every offer, the release against every
+context's block, and the wait bound.
+
+The lone context of finding R5 in the design review is started five blocks behind the writer on a lane of its own, and must catch up with no
+idle time beyond the delays above. A reset in mid-traffic is followed by starts in the first cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement, three lanes of twelve contexts
+     - Result
+   * - worst wait from ready to acceptance, 4,096 cycles per block
+     - 3,071 cycles
+   * - worst wait from ready to acceptance, every scalar context dumping in every block
+     - 2,956 cycles
+   * - worst wait from ready to acceptance, 4,095.6 cycles per block, with stops and restarts
+     - 2,692 cycles
+   * - worst wait of a resuming context, from its update to acceptance
+     - 743 cycles
+   * - most passes of other contexts ahead of the oldest ready context
+     - 17 (bound 23)
+   * - lone context: writeback to next acceptance
+     - 4 cycles
+   * - worst lag of a context behind the writer
+     - 2 blocks, no overrun
+
+The dump merge testbench drives six lanes with random valid patterns, and the loop and lock sides with independent
+random backpressure of up to 12 cycles. It checks that each of the three outputs receives every dump exactly once and
+in order per lane, that the record writer sees each dump once in the cycle it enters the register, that no lane is
+passed over more than five times, and that a reset in mid-traffic loses at most the dump in the register. The longest
+stay of a dump in the register was 13 cycles.
