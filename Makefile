@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab mutants clean FORCE
+.PHONY: all lint test elab formal mutants clean FORCE
 
 all: lint test elab
 
@@ -63,6 +63,13 @@ $(BUILD)/elab/%.ok: rtl/%.f FORCE
 	    END { exit bad }' $(@D)/$*.$$top.il || exit 1; \
 	done
 	@touch $@
+
+# FORMAL
+# Bounded proof of the lane scheduler at two lanes and three contexts, outside CI.
+formal:
+	@for task in order release wait cover; do \
+	  sby -f -d $(BUILD)/formal/sched_$$task dv/formal/sched.sby $$task || exit 1; \
+	done
 
 # MUTANTS
 mutants:
