@@ -79,7 +79,7 @@ row whose test does not exist yet says so.
      - The long target runs had been moved out of ``make test``.
      - The targets run at full size in ``make test`` at the level that keeps them honest, and a run that cannot fit
        the CI time gets its own target.
-     - Partly. ``make test`` prints the lane cycles per block (``lane_unit``), the loop drain (``loop_unit``) and the jitter figures (``loop_jitter``). The 50 ms top-level run and the 500 acquisition trials are not built yet.
+     - Partly. The logs of ``lane_unit``, ``loop_unit`` and ``loop_jitter`` under ``make test`` carry the lane cycles per block, the loop drain and the jitter figures. The 50 ms top-level run and the 500 acquisition trials are not built yet.
    * - R12
      - low
      - The PPS error word was measured against the instant, not the instant plus the offset, and overflowed with an

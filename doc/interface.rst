@@ -85,17 +85,18 @@ Ports
      - out
      - 1
      - ``clk_i``
-     - pulse per second, one core cycle wide
+     - pulse per second, high from the edge cycle for ``PPS_PULSE`` core cycles (at least one)
    * - ``pps_error_o``
      - out
      - 32
      - ``clk_i``
-     - quantization error of the current PPS edge, 2^-32 sample, valid with ``pps_o``
+     - quantization error of the latest PPS edge, 2^-32 sample, updated in the edge cycle and held until the next
    * - ``irq_o``
      - out
      - 4
      - ``clk_i``
-     - level interrupts
+     - level interrupts: 0 time base and events, 1 record rings, 2 command queue (``nen_regs``), 3 bands and
+       channels (``nen_regs_chan``)
 
 Clocks and resets
 -----------------
