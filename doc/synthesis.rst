@@ -1,0 +1,196 @@
+Synthesis and layout
+====================
+
+The block is synthesized and laid out with the stock OpenROAD flow scripts on the ASAP7 PDK. One flow
+configuration (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve every unit and the full
+design. The build file ``rtl/<unit>.f`` and its top module are chosen by variables, so a unit is run exactly as it is
+linted and tested. Synthesis reads the sources through the slang frontend with ``NEN_ASAP7_MACROS`` defined, which
+makes the RAM wrappers map every array above 4,096 bits onto the PDK's fakeram and fakeregfile macros. Smaller arrays
+stay in flops.
+
+Running
+-------
+
+The flow scripts are found through ``FLOW_HOME``, which must point to the ``flow`` folder of an OpenROAD flow
+scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to ``build/syn``.
+
+.. code-block:: sh
+
+   make synth                                # full design, or every unit build without it
+   make synth SYNTH_BLOCKS="nen_fe nen_smem" # chosen unit builds only
+   make pnr BLOCK=nen_fe NUM_CORES=4         # one block to routed layout
+
+``NUM_CORES`` defaults to the number of processors. ``make pnr`` runs outside the per-landing CI, because a block of
+30,000 cells takes about an hour and a half on four cores.
+
+Targets
+-------
+
+``make synth``
+    When ``rtl/nen_top.f`` exists it synthesizes ``nen_top``. Otherwise it takes every build file whose top line
+    names the file's own unit (``rtl/nen_fe.f`` with top ``nen_fe``, and so on), so builds of shared cells such as
+    ``rtl/nen_common.f`` are left out. Each one is synthesized from a clean state and then timed in OpenSTA on the
+    mapped netlist with ideal clocks: setup at the slow corner (WC) and hold at the fast corner (BC). The summary in
+    ``build/syn/synth_summary.txt`` gives cells, macros, area and the worst slack per clock with its start and end
+    point. The five worst paths per clock and check are in ``synth_paths.rpt`` under
+    ``build/syn/flow/reports/asap7/<unit>/base``. The target fails on a negative setup slack or a unit that does not
+    synthesize. Hold is reported but not judged here, because hold buffers are inserted after clock tree synthesis.
+
+``make pnr BLOCK=<unit>``
+    Runs the whole flow for one block (floorplan, placement, clock tree, global and detailed routing, fill and the
+    final report with parasitic extraction), then times the routed block with extracted parasitics and propagated
+    clocks. Setup and hold are both reported at both corners. The summary (``build/syn/<unit>.pnr_summary.txt``)
+    also counts unrouted signal nets and router DRC violations. The target fails on any negative slack, any unrouted
+    net or any DRC violation.
+
+Before placement the reset nets are unbuffered, so synthesis timing covers data pins only and recovery and removal
+checks are turned off. The routed timing includes them.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - core clock ``clk_i``
+     - 2.604 ns (384 MHz)
+   * - sample clock ``sample_clk_i`` of each band
+     - 20.833 ns (48 MHz), one asynchronous clock group per band
+   * - input delay, max and min
+     - 20% and 2% of the clock period of the port's domain
+   * - output delay, max and min
+     - 20% and 0% of the clock period of the port's domain
+   * - input drive and output load
+     - ``BUFx2_ASAP7_75t_R``, 4 fF
+
+Ports named ``rf_*`` and ``sample_rst_ni`` belong to the sample domain and every other port to the core. The
+exceptions are:
+
+* Sample clocks are asynchronous to the core and to each other. Every crossing passes through the Gray-coded FIFO or
+  a synchronizer wrapper, so no path between the groups is timed. Note that this also leaves the skew between the
+  bits of a Gray-coded pointer unchecked. It must stay below the shortest time between two pointer changes, and the
+  flow does not verify that.
+* With two bands, each sample port is given delays against both sample clocks and the pair with the wrong band is cut
+  by the clock groups.
+* The event inputs (``event_i``) are asynchronous by definition and enter only a two-flop synchronizer, so they are
+  a false path.
+
+Results
+-------
+
+All figures were measured with the configuration and constraints in the repository. Slack is the worst over every
+path of the clock, in picoseconds.
+
+.. list-table:: Synthesis (``make synth``)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - area (um2)
+     - ``clk_i`` setup, WC
+     - ``clk_i`` hold, BC
+     - sample clock setup, WC
+     - sample clock hold, BC
+   * - ``nen_fe``
+     - 29,647
+     - 0
+     - 4,095
+     - 523.1
+     - 28.7
+     - 16,631.2
+     - 30.8
+   * - ``nen_smem``
+     - 25,278
+     - 1
+     - 6,417
+     - 1,393.3
+     - -1.9
+     - no sample clock
+     - no sample clock
+   * - ``nen_lane``
+     - 103,838
+     - 1
+     - 16,685
+     - 1,077.5
+     - 7.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_loop``
+     - 31,596
+     - 3
+     - 8,116
+     - 854.5
+     - -1.7
+     - no sample clock
+     - no sample clock
+   * - ``nen_time``
+     - 14,316
+     - 0
+     - 2,092
+     - 1,003.0
+     - 30.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_dma``
+     - 31,954
+     - 16
+     - 7,854
+     - 647.0
+     - 2.4
+     - no sample clock
+     - no sample clock
+   * - ``nen_regs``
+     - 9,019
+     - 0
+     - 1,231
+     - 1,580.0
+     - 37.2
+     - no sample clock
+     - no sample clock
+
+The two negative hold figures are both on the data input of a fakeram macro, whose hold time (50 ps) exceeds the
+clock-to-output delay of the register in front of it with ideal clocks. The flow inserts hold buffers on such paths
+after clock tree synthesis.
+
+.. list-table:: Layout of ``nen_fe`` (``make pnr BLOCK=nen_fe``)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - standard cells after the flow (fill and tap cells excluded)
+     - 34,393
+   * - die area
+     - 11,062 um2
+   * - utilization
+     - 43%
+   * - unrouted signal nets
+     - 0
+   * - router DRC violations
+     - 0
+   * - ``clk_i`` setup, WC and BC
+     - 380.5 and 1,585.1
+   * - ``clk_i`` hold, WC and BC
+     - 61.8 and 26.4
+   * - ``sample_clk_i`` setup, WC and BC
+     - 16,712.9 and 16,702.7
+   * - ``sample_clk_i`` hold, WC and BC
+     - 62.2 and 27.0
+   * - run time with ``NUM_CORES=4``
+     - 98 min, of which detailed routing 59 min (peak memory 10 GB)
+
+The worst routed setup path of ``nen_fe`` is the same as in synthesis, the 32-bit increment of the upper half of the
+sample index in the sequencer (``u_seq.out_high_q``).
+
+Runs not made:
+
+* ``nen_time`` and ``nen_dma``, whose build files do not yet lint, and ``nen_regs`` and ``nen_top``, which do not
+  exist yet. So the full-size design has not been synthesized.
+* ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``, which ``make synth`` includes but which were not run for
+  these figures.
+* ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` is past 40,000 cells and will be laid out at reduced
+  size or unit by unit.
+* The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output
+  known from X in Icarus), which need ``nen_top``.

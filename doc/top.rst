@@ -1,0 +1,438 @@
+Top level
+=========
+
+``nen_top`` joins the units into the block that the interface chapter describes. Each band is one ``nen_band``: the
+front end, the sample ring, three correlator lanes and their pass scheduler. Everything else is shared by both bands:
+the memory-code RAM, the dump merge, the loop engine, the time base, the record DMA with the command queue, and two
+register blocks behind one address decoder. Every signal between units is a ``nen_pkg`` type, every port is connected
+by name, and ``CFG`` and the four bus types pass down unchanged.
+
+Data path
+---------
+
+A sample travels as follows.
+
+* The RF input of band b enters ``nen_fe`` on ``sample_clk_i[b]``. The front end tags it with its index, crosses it
+  into the core and hands exactly one ring sample per index to ``nen_smem``, with the ring flush and the band
+  generation.
+* ``nen_lane_sched`` of the band follows the ring's published block and dispatches passes to the band's three lanes,
+  and tells the ring which block it may release. Lane L (0 to 5) serves channels 12 L to 12 L + 11, so lanes 0 to 2
+  are band 0 and channels 0 to 35 live there.
+* Each lane reads its ring port, fills its chip windows through its own port of ``nen_code_ram`` (ports 0 to 5), and
+  sends its dumps to ``nen_dump_merge``.
+* The merge broadcasts every dump to ``nen_loop`` with valid and ready, and to ``nen_dma`` with valid only, which takes
+  or drops it in the cycle it is offered. ``nen_dma`` writes it to the dump ring in host memory.
+* Each loop update goes back to the one lane that owns its channel, decoded from the channel number. The lane never
+  refuses it.
+* Host NCO commands leave the command queue of ``nen_dma`` on one port per lane, and the lanes return each outcome on
+  the same port.
+* The band's time-lost pulse (a band reset) goes to the band's three lanes, which stop their contexts, and to the
+  command queue, which flushes the band's channels.
+* ``nen_time`` offers each measurement epoch to all six lanes, band 0 with the band-0 index and band 1 with the
+  band-1 index, and moves to the next epoch once every lane has taken it. Its event records enter the measurement
+  ring through record port 1 of ``nen_dma``.
+
+Units not built yet
+~~~~~~~~~~~~~~~~~~~
+
+The acquisition unit, the lock unit and the epoch gatherer do not exist yet. Their connections are tied so that the
+rest runs as specified.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - Until the unit exists
+   * - ring port 3 of each ``nen_smem``, acquisition hold
+     - no request, no hold
+   * - port 6 of ``nen_code_ram``
+     - no request
+   * - lock copy of the dump merge
+     - ready high, the copy is discarded
+   * - lane epoch latches
+     - ready high, the latches are discarded
+   * - record ports 0 (epochs), 2 (acquisition) and 3 (bits) of ``nen_dma``
+     - no record
+
+Register windows
+----------------
+
+The AXI4-Lite slave passes through ``nen_axil_demux``, which serves one transaction at a time and hands it to the
+block whose window holds its address. A block sees the offset within its window. An address in no window answers
+SLVERR from the decoder itself, with read data zero. Reads and writes that wait together are served alternately.
+Every ready and valid of the decoder is a decode of its state register, so all are low in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Block
+     - Contents
+   * - 0x0_0000 to 0x0_FFFF
+     - ``nen_regs``
+     - identification, time base, PPS, events, epochs, record rings, command queue, interrupts 0 to 2 (see the
+       registers chapter)
+   * - 0x1_0000 to 0x1_FFFF
+     - ``nen_regs_chan``
+     - front ends and band status, channel staging and commit, loop coefficients, memory-code window, interrupt 3
+   * - any other address
+     - decoder
+     - SLVERR
+
+``nen_regs_chan`` uses the same AXI4-Lite front end as ``nen_regs``, so the bus rules of the registers chapter hold
+in both windows: one aligned 32-bit word per access, all four strobes set, SLVERR with no effect for an unmapped
+offset, a write to a read-only register or a read of a write-only one, and the access types RW, ROV, W1C and WO. The
+decoder adds about three cycles to every transaction. ``sw/nen_regs_chan.h`` holds the offsets below
+relative to ``NEN_CHAN_BASE``.
+
+Channel register block
+----------------------
+
+``nen_regs_chan`` holds the bus front end of ``nen_regs`` (``nen_regs_axil``), one ``nen_regs_chan_band`` per band
+for the band pages, the channel and loop staging with their commits, the memory-code window, and
+``nen_regs_chan_gen``, which follows the channel generations and issues the loop commits (see below).
+
+Band pages
+~~~~~~~~~~
+
+Band b has a page at 0x100 b. The settings registers stage a ``fe_cfg_t``. A write of bit 0 of ``FE_COMMIT`` copies
+the staged settings to the front end at once and pulses its commit, and the next entry that the front end pops adopts
+them (``FE_CFG_INDEX`` reports its index, ``BAND_STATUS.cfg_pending`` is set until then). A commit while one is pending
+replaces the settings that entry will adopt. The first entry after a core or band reset adopts the settings last
+committed, or the reset values if none was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``FE_DC``
+     - RW
+     - 0
+     - 0 DC removal enable, 12:8 leak shift
+   * - 0x04
+     - ``FE_BLANK``
+     - RW
+     - 0
+     - 0 pulse blanking enable
+   * - 0x08
+     - ``FE_BLANK_LEVEL``
+     - RW
+     - 0
+     - 15:0 threshold (Q4, on abs(I) + abs(Q)), 31:16 hold in valid samples
+   * - 0x0C, 0x10
+     - ``FE_NOTCH0``, ``FE_NOTCH1``
+     - RW
+     - 0
+     - 0 enable, 6:4 pole shift, 12:8 step shift
+   * - 0x14
+     - ``FE_GAIN``
+     - RW
+     - 0x20
+     - 7:0 requantizer gain in 1/32, so the reset settings pass the input unchanged
+   * - 0x18
+     - ``FE_AGC_WINDOW``
+     - RW
+     - 0
+     - 23:0 valid entries per histogram window, 0 is off
+   * - 0x1C
+     - ``FE_COMMIT``
+     - WO
+     -
+     - 0 commit the staged settings, 1 clear the sticky discontinuity
+   * - 0x20, 0x24
+     - ``FE_CFG_INDEX_LO``, ``_HI``
+     - ROV
+     - 0
+     - index of the entry that adopted the last settings
+   * - 0x28
+     - ``FE_DROPPED``
+     - ROV
+     - 0
+     - entries dropped in the sample domain since the last band reset
+   * - 0x2C, 0x30, 0x34
+     - ``FE_GAPS``, ``FE_OVERFLOWS``, ``FE_BLANKED``
+     - ROV
+     - 0
+     - samples emitted with each flag, wrapping
+   * - 0x38
+     - ``FE_RESTARTS``
+     - ROV
+     - 0
+     - 15:0 restarts after a large index jump, 31:16 histogram windows published
+   * - 0x3C, 0x40
+     - ``FE_NOTCH0_ZERO``, ``FE_NOTCH1_ZERO``
+     - ROV
+     - 0
+     - notch zero, Q14, 15:0 I and 31:16 Q
+   * - 0x44
+     - ``BAND_STATUS``
+     - ROV
+     - 0x4
+     - 0 a block is published, 1 discontinuity (sticky), 2 settings pending, 15:8 band generation
+   * - 0x48, 0x4C
+     - ``BAND_PUBLISHED_LO``, ``_HI``
+     - ROV
+     - 0
+     - newest complete block of the ring
+   * - 0x50, 0x54
+     - ``RING_OVERRUNS``, ``RING_FLUSHES``
+     - ROV
+     - 0
+     - blocks written over a held slot, ring flushes
+   * - 0x80 + 0x20 r + 4 k
+     - ``FE_AGC_BIN``
+     - ROV
+     - 0
+     - published count of bin k of rail r (0 is I)
+
+A read of the low word of ``FE_CFG_INDEX`` or ``BAND_PUBLISHED`` captures the high word, and the high word reads the
+captured value, so the two halves belong together when the low word is read first.
+
+Channel staging and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers hold one ``chan_cfg_t``. ``CH_COMMIT`` names a channel and an action and hands a copy of the
+staged configuration to the lane that owns the channel, so the staging registers may be rewritten as soon as the
+write has answered. One commit is handled at a time. ``CH_COMMIT_STATUS.busy`` is set until the lane has taken it, and
+a commit written while busy, for channel 72 or above, or with action 3 answers SLVERR and has no effect. A start or
+stop commit also flushes the channel's commands in the command queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``CH_CODE``
+     - RW
+     - 0x03FF0000
+     - 0 memory code, 31:16 length in chips
+   * - 0x204, 0x20C
+     - ``CH_G1_TAPS``, ``CH_G2_TAPS``
+     - RW
+     - 0x02000204, 0x002203A6
+     - 13:0 feedback mask, 29:16 output mask
+   * - 0x208, 0x210
+     - ``CH_G1_INIT``, ``CH_G2_INIT``
+     - RW
+     - 0x000003FF
+     - 13:0 initial value, 31:16 restart count
+   * - 0x214
+     - ``CH_CODE_BASE``
+     - RW
+     - 0
+     - 11:0 memory-code base word, 27:16 secondary-code base word
+   * - 0x218
+     - ``CH_SECONDARY``
+     - RW
+     - 0
+     - 15:0 secondary length, 31:16 subcarrier pattern
+   * - 0x21C, 0x220, 0x224
+     - ``CH_TAP01``, ``CH_TAP23``, ``CH_TAP45``
+     - RW
+     - 0
+     - tap offsets in 1/64 chip, 9:0 the even tap and 25:16 the odd one (very early 0 to noise 5)
+   * - 0x228
+     - ``CH_MODE``
+     - RW
+     - 0
+     - 1:0 mode (0 scalar, 1 vector, 2 hybrid), 15:8 code periods per integration
+   * - 0x22C
+     - ``CH_FIRST_DUMP``
+     - RW
+     - 0
+     - code epoch count of the first dump
+   * - 0x230, 0x234
+     - ``CH_CARR_STEP``, ``CH_CARR_PHASE``
+     - RW
+     - 0
+     - carrier base step and phase, 2^-32 cycle
+   * - 0x238, 0x23C
+     - ``CH_CODE_STEP_LO``, ``_HI``
+     - RW
+     - 0
+     - code base step, 48 bits (``_HI`` 15:0), 2^-48 chip per sample
+   * - 0x240, 0x244
+     - ``CH_CODE_FRAC_LO``, ``_HI``
+     - RW
+     - 0
+     - code phase within the chip, 48 bits
+   * - 0x248
+     - ``CH_CODE_CHIP``
+     - RW
+     - 0
+     - 15:0 chip, 31:16 secondary index
+   * - 0x24C, 0x250
+     - ``CH_START_LO``, ``_HI``
+     - RW
+     - 0
+     - start block, 55 bits (``_HI`` 22:0)
+   * - 0x254, 0x258
+     - ``CH_GEN_G1``, ``CH_GEN_G2``
+     - RW
+     - 0
+     - generator state at chip ``K - 6``: 13:0 register, 31:16 shift count
+   * - 0x25C
+     - ``CH_GEN_CHIP``
+     - RW
+     - 0
+     - generator state: 15:0 chip, 31:16 secondary index
+   * - 0x260
+     - ``CH_COMMIT``
+     - WO
+     -
+     - 6:0 channel, 9:8 action (0 start, 1 update, 2 stop)
+   * - 0x264
+     - ``CH_COMMIT_STATUS``
+     - ROV
+     - 0
+     - 0 busy, 14:8 channel of the last commit, 23:16 that channel's generation
+
+The generation in ``CH_COMMIT_STATUS`` is the one every dump of the channel carries from the commit on, so software
+can tell the dumps of a new track from late ones of the old track.
+
+Loop coefficients
+~~~~~~~~~~~~~~~~~
+
+The coefficient registers stage one ``loop_coef_t``. A write of a channel number to ``LOOP_WRITE`` hands a copy to
+the loop engine, which writes it to the channel's coefficient word without touching the filter state. One write is
+handled at a time, and a write while ``LOOP_STATUS.busy`` is set or for channel 72 or above answers SLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x280
+     - ``LOOP_FLAGS``
+     - RW
+     - 0
+     - 0 four-quadrant FLL
+   * - 0x284 + 4 g
+     - ``LOOP_GAIN``
+     - RW
+     - 0
+     - gain g (0 PLL proportional, 1 PLL velocity, 2 PLL acceleration, 3 FLL velocity, 4 FLL acceleration, 5 DLL
+       proportional, 6 DLL velocity, 7 carrier aid): 15:0 signed mantissa, 21:16 shift
+   * - 0x2A4
+     - ``LOOP_WRITE``
+     - WO
+     -
+     - 6:0 channel
+   * - 0x2A8
+     - ``LOOP_STATUS``
+     - ROV
+     - 0
+     - 0 busy, 14:8 channel of the last write
+   * - 0x2AC
+     - ``LOOP_STALE``
+     - ROV
+     - 0
+     - dumps the loop engine dropped for a stale generation, wrapping
+
+Interrupts
+~~~~~~~~~~
+
+``INT_STATUS`` (0x2C0, W1C), ``INT_ENABLE`` (0x2C4, RW) and ``INT_PENDING`` (0x2C8, ROV) work as in ``nen_regs``, and
+``irq_o[3]`` is high while any enabled status bit is set. A source firing in the cycle of a clear wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0, 1
+     - band 0, band 1 time lost (band reset)
+   * - 2, 3
+     - band 0, band 1 ring overrun
+   * - 4
+     - a dump dropped by the loop engine for a stale generation
+   * - 5
+     - a channel commit was taken by its lane
+
+Memory-code window
+~~~~~~~~~~~~~~~~~~
+
+Offsets 0x8000 to 0xFFFF reach the 4,096 words of the memory-code RAM through its host port (port 7), word w at
+0x8000 + 8 w with its low half first. A write of the low half is held in the block, and a write of the high half
+writes the whole word with it, so software writes both halves in that order. A read returns one half of the word as
+it is in the RAM. An access waits for its grant (within 8 cycles) and a read for its data three cycles later. The
+host changes a code only while no channel uses it, as the code chapter requires.
+
+Generations and loop commits
+----------------------------
+
+The loop engine needs the new generation of a channel with every commit. A lane raises a channel's generation at
+every commit it takes and at nothing else (a time loss or an overrun stops a context without raising it), so
+``nen_regs_chan`` keeps an exact copy by counting the commits it hands to the lanes.
+
+Each rise marks the channel for a loop commit, and the block sends the engine one commit at a time with the newest
+generation, lowest channel first. A commit waits until the loop engine has taken its own generation and only then is
+offered to the lane, so the engine's state is reset before the new track can produce a dump. A dump of the old track
+that reaches the engine afterwards is dropped as stale, and the lane's commit ends its wait for the update. After a
+time loss or an overrun the channel is stopped, and the start commit that software issues to restart it resets the
+engine's state for the new track.
+
+Start-up
+--------
+
+A typical bring-up, as the smoke test does it:
+
+1. Release ``rst_ni`` while the bands are held in reset. The loop engine clears its state RAM in the first 144
+   cycles and holds its inputs until then.
+2. Write and commit the front-end settings of each band, and set up the dump ring in ``nen_regs``.
+3. Write loop coefficients for scalar and hybrid channels.
+4. Stage each channel and commit a start at a block the ring has not passed yet, polling
+   ``CH_COMMIT_STATUS.busy`` between commits.
+5. Release the band resets. The first entry of each band is a restart, so the ring flushes once (``RING_FLUSHES`` is
+   1) and the block holding the first index carries overflow samples before it.
+
+Verification
+------------
+
+``top_smoke`` runs the whole block in Verilator from random initial state with assertions on. It checks every record
+against the C reference model. The IF generator drives both bands through the RF driver model, band 0 at +100 ppm and
+band 1 at -100 ppm against the core clock. Band 0 carries GPS L1 C/A PRN 5 at 50 dB-Hz and 1,500 Hz and PRN 12, band 1
+a 127-chip LFSR code (x^7 + x^3 + 1 with x^7 + x^3 + x^2 + x + 1) at 52 dB-Hz and -900 Hz. The front ends run real
+settings (band 0 DC removal, one notch and a gain of 40/32, band 1 DC removal and pulse blanking), and the model's
+front end takes the same RF samples from the first index each band popped (``FE_DROPPED``), so the reference ring is
+built from the IF generator through the front-end model, not from the hardware ring.
+
+Four channels start at block 4 through the registers: PRN 5 on channel 0 (vector) and channel 13 (scalar, loop
+closed in hardware), the LFSR code on channel 40 (vector) and channel 47 (scalar). About 1 ms in, channel 47 is
+stopped and started again a few blocks later as a new track, which must carry generation 3 and start from a reset
+loop state. The model runs the same tracks with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
+and compared field by field, accumulators bit-exact. The test also checks the sequence numbers, the register
+read-back, both register windows, SLVERR for unmapped, read-only, write-only, partial and refused accesses, the
+memory-code window, the commit interrupt, the reset value, access type and writable bits of every register in
+``sw/nen_regs_chan.h``, the front-end restart (one flush, no counted restart, overflow samples from the start of the
+first block), that no time loss, overrun, gap, drop or stale dump occurred, that each channel's prompt power is above
+its other taps (the channels are on the signal), and that every integration which closed four blocks before the end is
+in host memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``top_smoke``, 2.3 ms of band 0
+     - passes with 652 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
+       stop and 5 after the restart on channel 47. About 100 s of simulation at 24 us of simulated time per second.
+
+Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, commands
+through the queue, epochs, all 72 channels at full load over 50 ms, and the update
+latency measurement with every channel dumping in one millisecond.

@@ -1,0 +1,495 @@
+// Nenana-GNSS baseband: two bands of lanes, loop engine, time base, record DMA and registers.
+module nen_top
+  import nen_pkg::*;
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
+    parameter type axil_req_t = nen_pkg::axil_req_t,
+    parameter type axil_rsp_t = nen_pkg::axil_rsp_t,
+    parameter type axi_req_t = nen_pkg::axi_req_t,
+    parameter type axi_rsp_t = nen_pkg::axi_rsp_t,
+    localparam int unsigned Bands = CFG.bands,
+    localparam int unsigned Events = CFG.event_inputs,
+    localparam int unsigned IrqLines = 4
+) (
+    // sample domains
+    input logic [Bands-1:0]                      sample_clk_i,
+    // Each bit resets its own band asynchronously and is synchronized into the core by the front
+    // end, so the vector is used both ways.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic [Bands-1:0]                      sample_rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [Bands-1:0]                      rf_valid_i,
+    input logic [Bands-1:0][SampleRailWidth-1:0] rf_i_i,
+    input logic [Bands-1:0][SampleRailWidth-1:0] rf_q_i,
+
+    // core domain
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  axil_req_t                     axil_req_i,
+    output axil_rsp_t                     axil_rsp_o,
+    output axi_req_t                      axi_req_o,
+    input  axi_rsp_t                      axi_rsp_i,
+    input  logic      [       Events-1:0] event_i,
+    output logic                          pps_o,
+    output logic      [PpsErrorWidth-1:0] pps_error_o,
+    output logic      [     IrqLines-1:0] irq_o
+);
+
+  localparam int unsigned LanesPerBand = CFG.lanes_per_band;
+  localparam int unsigned Lanes = Bands * LanesPerBand;
+  localparam int unsigned Contexts = CFG.contexts_per_lane;
+  localparam int unsigned Rings = CFG.record_rings;
+  localparam int unsigned RecordPorts = 4;
+  localparam int unsigned CodePorts = Lanes + 2;
+  localparam int unsigned CodePortAcq = Lanes;
+  localparam int unsigned CodePortHost = Lanes + 1;
+  localparam int unsigned RegBlocks = 2;
+
+  // ==========================================================================
+  // LANE-SIDE SIGNALS, ONE ENTRY PER LANE OF THE BLOCK
+  // ==========================================================================
+  logic          [      Lanes-1:0] cmd_valid;
+  logic          [      Lanes-1:0] cmd_ready;
+  nco_cmd_t      [      Lanes-1:0] cmd;
+  logic          [      Lanes-1:0] status_valid;
+  logic          [      Lanes-1:0] status_ready;
+  cmd_status_t   [      Lanes-1:0] status;
+  logic          [      Lanes-1:0] update_valid;
+  logic          [      Lanes-1:0] commit_valid;
+  logic          [      Lanes-1:0] commit_ready;
+  logic          [      Lanes-1:0] epoch_valid;
+  logic          [      Lanes-1:0] epoch_ready;
+  logic          [      Lanes-1:0] dump_valid;
+  logic          [      Lanes-1:0] dump_ready;
+  dump_t         [      Lanes-1:0] dump;
+
+  logic          [  CodePorts-1:0] code_req_valid;
+  logic          [  CodePorts-1:0] code_req_ready;
+  code_ram_req_t [  CodePorts-1:0] code_req;
+  code_ram_rsp_t [  CodePorts-1:0] code_rsp;
+
+  // per band
+  fe_cfg_t       [      Bands-1:0] fe_cfg;
+  logic          [      Bands-1:0] fe_commit;
+  logic          [      Bands-1:0] fe_clear;
+  fe_status_t    [      Bands-1:0] fe_status;
+  smem_status_t  [      Bands-1:0] smem_status;
+  logic          [      Bands-1:0] published_valid;
+  block_num_t    [      Bands-1:0] published_block;
+  logic          [      Bands-1:0] overrun;
+  logic          [      Bands-1:0] time_lost;
+  lane_epoch_t   [      Bands-1:0] band_epoch;
+
+  // Outputs for units not built yet: the epoch gatherer takes the latches, the time base and the
+  // measurement port, the lock unit its copy of every dump and the bits port, acquisition its
+  // ring port. The PPS edge reaches the registers through the time status, and stale dumps are
+  // only counted.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [      Lanes-1:0] latch_valid;
+  epoch_latch_t  [      Lanes-1:0] latch;
+  ring_rd_rsp_t  [      Bands-1:0] acq_rsp;
+  dump_t                           merged_lock;
+  logic                            merged_lock_valid;
+  channel_t                        loop_stale_channel;
+  time_t                           time_now;
+  logic                            pps_edge;
+  logic          [RecordPorts-1:0] rec_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // shared
+  loop_update_t                    update;
+  logic                            update_any;
+  chan_commit_t                    commit;
+  epoch_sched_t                    epoch_sched;
+
+  // ==========================================================================
+  // BANDS
+  // ==========================================================================
+  for (genvar b = 0; b < Bands; b++) begin : g_band
+    localparam int unsigned First = b * LanesPerBand;
+
+    nen_band #(
+        .CFG (CFG),
+        .BAND(b)
+    ) u_band (
+        .sample_clk_i        (sample_clk_i[b]),
+        .sample_rst_ni       (sample_rst_ni[b]),
+        .rf_valid_i          (rf_valid_i[b]),
+        .rf_i_i              (rf_i_i[b]),
+        .rf_q_i              (rf_q_i[b]),
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .fe_cfg_i            (fe_cfg[b]),
+        .fe_commit_i         (fe_commit[b]),
+        .fe_clear_i          (fe_clear[b]),
+        .fe_status_o         (fe_status[b]),
+        .smem_status_o       (smem_status[b]),
+        .published_valid_o   (published_valid[b]),
+        .published_block_o   (published_block[b]),
+        .overrun_o           (overrun[b]),
+        .time_lost_o         (time_lost[b]),
+        .acq_req_i           ('0),
+        .acq_rsp_o           (acq_rsp[b]),
+        .hold_valid_i        (1'b0),
+        .hold_block_i        ('0),
+        .cmd_valid_i         (cmd_valid[First+:LanesPerBand]),
+        .cmd_ready_o         (cmd_ready[First+:LanesPerBand]),
+        .cmd_i               (cmd[First+:LanesPerBand]),
+        .status_valid_o      (status_valid[First+:LanesPerBand]),
+        .status_ready_i      (status_ready[First+:LanesPerBand]),
+        .status_o            (status[First+:LanesPerBand]),
+        .update_valid_i      (update_valid[First+:LanesPerBand]),
+        .update_i            (update),
+        .commit_valid_i      (commit_valid[First+:LanesPerBand]),
+        .commit_ready_o      (commit_ready[First+:LanesPerBand]),
+        .commit_i            (commit),
+        .epoch_valid_i       (epoch_valid[First+:LanesPerBand]),
+        .epoch_ready_o       (epoch_ready[First+:LanesPerBand]),
+        .epoch_i             (band_epoch[b]),
+        .latch_valid_o       (latch_valid[First+:LanesPerBand]),
+        .latch_ready_i       ({LanesPerBand{1'b1}}),
+        .latch_o             (latch[First+:LanesPerBand]),
+        .dump_valid_o        (dump_valid[First+:LanesPerBand]),
+        .dump_ready_i        (dump_ready[First+:LanesPerBand]),
+        .dump_o              (dump[First+:LanesPerBand]),
+        .code_ram_req_valid_o(code_req_valid[First+:LanesPerBand]),
+        .code_ram_req_ready_i(code_req_ready[First+:LanesPerBand]),
+        .code_ram_req_o      (code_req[First+:LanesPerBand]),
+        .code_ram_rsp_i      (code_rsp[First+:LanesPerBand])
+    );
+
+    assign band_epoch[b].number = epoch_sched.number;
+    assign band_epoch[b].index  = (b == 0) ? epoch_sched.band0_index : epoch_sched.band1_index;
+  end
+
+  // ==========================================================================
+  // CODE RAM
+  // ==========================================================================
+  // Acquisition is not built, so its port stays idle.
+  assign code_req_valid[CodePortAcq] = 1'b0;
+  assign code_req[CodePortAcq] = '0;
+
+  nen_code_ram #(
+      .CFG(CFG)
+  ) u_code_ram (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(code_req_valid),
+      .req_ready_o(code_req_ready),
+      .req_i      (code_req),
+      .rsp_o      (code_rsp)
+  );
+
+  // ==========================================================================
+  // DUMP MERGE AND LOOP ENGINE
+  // ==========================================================================
+  dump_t            merged_loop;
+  logic             merged_loop_valid;
+  logic             loop_ready;
+  dump_t            merged_dma;
+  logic             merged_dma_valid;
+  logic             loop_commit_valid;
+  logic             loop_commit_ready;
+  loop_commit_t     loop_commit;
+  logic             loop_coef_valid;
+  logic             loop_coef_ready;
+  loop_coef_write_t loop_coef;
+  logic             loop_stale;
+
+  // The lock unit is not built, so its copy of every dump is taken at once.
+  nen_dump_merge #(
+      .CFG(CFG)
+  ) u_merge (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lane_dump_i (dump),
+      .lane_valid_i(dump_valid),
+      .lane_ready_o(dump_ready),
+      .loop_dump_o (merged_loop),
+      .loop_valid_o(merged_loop_valid),
+      .loop_ready_i(loop_ready),
+      .lock_dump_o (merged_lock),
+      .lock_valid_o(merged_lock_valid),
+      .lock_ready_i(1'b1),
+      .dma_dump_o  (merged_dma),
+      .dma_valid_o (merged_dma_valid)
+  );
+
+  nen_loop #(
+      .CFG(CFG)
+  ) u_loop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dump_valid_i   (merged_loop_valid),
+      .dump_ready_o   (loop_ready),
+      .dump_i         (merged_loop),
+      .update_valid_o (update_any),
+      .update_o       (update),
+      .commit_valid_i (loop_commit_valid),
+      .commit_ready_o (loop_commit_ready),
+      .commit_i       (loop_commit),
+      .coef_valid_i   (loop_coef_valid),
+      .coef_ready_o   (loop_coef_ready),
+      .coef_i         (loop_coef),
+      .stale_valid_o  (loop_stale),
+      .stale_channel_o(loop_stale_channel)
+  );
+
+  // An update goes to the lane that owns its channel, which never refuses it.
+  int unsigned update_lane;
+
+  always_comb begin
+    update_lane = 0;
+    for (int unsigned l = 1; l < Lanes; l++) begin
+      if (32'(update.channel) >= l * Contexts) begin
+        update_lane = l;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < Lanes; g++) begin : g_update
+    assign update_valid[g] = update_any && (update_lane == g);
+  end
+
+  // ==========================================================================
+  // TIME BASE AND EPOCH SCHEDULE
+  // ==========================================================================
+  time_cfg_t    time_cfg;
+  time_commit_t time_commit;
+  time_status_t time_status;
+  logic         time_rec_valid;
+  logic         time_rec_ready;
+  record_t      time_rec;
+  logic         epoch_advance;
+
+  nen_time #(
+      .CFG(CFG)
+  ) u_time (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (time_cfg),
+      .commit_i       (time_commit),
+      .time_o         (time_now),
+      .pps_o          (pps_o),
+      .pps_edge_o     (pps_edge),
+      .pps_error_o    (pps_error_o),
+      .status_o       (time_status),
+      .event_i        (event_i),
+      .rec_valid_o    (time_rec_valid),
+      .rec_ready_i    (time_rec_ready),
+      .rec_o          (time_rec),
+      .epoch_o        (epoch_sched),
+      .epoch_advance_i(epoch_advance)
+  );
+
+  // Every lane takes each epoch once, and the schedule moves on when all of them have it.
+  logic [Lanes-1:0] epoch_taken_q;
+  logic [Lanes-1:0] epoch_taken;
+
+  assign epoch_valid   = epoch_sched.valid ? ~epoch_taken_q : '0;
+  assign epoch_taken   = epoch_taken_q | (epoch_valid & epoch_ready);
+  assign epoch_advance = epoch_sched.valid && (&epoch_taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_taken_q <= '0;
+    end else if (!epoch_sched.valid || epoch_advance) begin
+      epoch_taken_q <= '0;
+    end else begin
+      epoch_taken_q <= epoch_taken;
+    end
+  end
+
+  // ==========================================================================
+  // RECORDS AND COMMAND QUEUE
+  // ==========================================================================
+  logic         [RecordPorts-1:0] rec_valid;
+  record_t                        rec                [RecordPorts];
+  ring_cfg_t                      ring_cfg           [      Rings];
+  ring_status_t                   ring_status        [      Rings];
+  logic                           cmd_push;
+  nco_cmd_t                       cmd_push_data;
+  logic                           cmd_push_done;
+  logic                           cmd_push_ok;
+  logic                           cmd_status_valid;
+  cmd_status_t                    cmd_status;
+  logic                           cmd_status_pop;
+  cmd_level_t                     cmd_level;
+  logic                           cmd_status_event;
+  logic                           cmd_reject_event;
+  nco_cmd_t                       lane_cmd           [      Lanes];
+  cmd_status_t                    lane_cmd_status    [      Lanes];
+  logic                           chan_event_valid;
+  channel_t                       chan_event_channel;
+
+  // Ports in order: measurement, event, acquisition, bits. The epoch gatherer, acquisition and
+  // lock units are not built, so only events reach the measurement ring besides the dumps.
+  assign rec_valid = {1'b0, 1'b0, time_rec_valid, 1'b0};
+  assign time_rec_ready = rec_ready[1];
+  assign rec[0] = '0;
+  assign rec[1] = time_rec;
+  assign rec[2] = '0;
+  assign rec[3] = '0;
+
+  for (genvar g = 0; g < Lanes; g++) begin : g_cmd
+    assign cmd[g] = lane_cmd[g];
+    assign lane_cmd_status[g] = status[g];
+  end
+
+  nen_dma #(
+      .CFG      (CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dma (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .dump_valid_i        (merged_dma_valid),
+      .dump_i              (merged_dma),
+      .rec_valid_i         (rec_valid),
+      .rec_ready_o         (rec_ready),
+      .rec_i               (rec),
+      .ring_cfg_i          (ring_cfg),
+      .ring_status_o       (ring_status),
+      .axi_req_o           (axi_req_o),
+      .axi_rsp_i           (axi_rsp_i),
+      .cmd_push_i          (cmd_push),
+      .cmd_i               (cmd_push_data),
+      .cmd_push_done_o     (cmd_push_done),
+      .cmd_push_ok_o       (cmd_push_ok),
+      .cmd_status_valid_o  (cmd_status_valid),
+      .cmd_status_o        (cmd_status),
+      .cmd_status_pop_i    (cmd_status_pop),
+      .cmd_level_o         (cmd_level),
+      .cmd_status_event_o  (cmd_status_event),
+      .cmd_reject_event_o  (cmd_reject_event),
+      .lane_cmd_valid_o    (cmd_valid),
+      .lane_cmd_ready_i    (cmd_ready),
+      .lane_cmd_o          (lane_cmd),
+      .lane_status_valid_i (status_valid),
+      .lane_status_ready_o (status_ready),
+      .lane_status_i       (lane_cmd_status),
+      .chan_event_valid_i  (chan_event_valid),
+      .chan_event_channel_i(chan_event_channel),
+      .band_time_lost_i    (time_lost)
+  );
+
+  // ==========================================================================
+  // REGISTERS
+  // ==========================================================================
+  axil_req_t block_req[RegBlocks];
+  axil_rsp_t block_rsp[RegBlocks];
+
+  nen_axil_demux #(
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t),
+      .SLAVES    (RegBlocks),
+      .BASE      ({32'h0001_0000, 32'h0000_0000}),
+      .SIZE      ({32'h0001_0000, 32'h0001_0000})
+  ) u_demux (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .host_req_i (axil_req_i),
+      .host_rsp_o (axil_rsp_o),
+      .slave_req_o(block_req),
+      .slave_rsp_i(block_rsp)
+  );
+
+  nen_regs #(
+      .CFG       (CFG),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .axil_req_i        (block_req[0]),
+      .axil_rsp_o        (block_rsp[0]),
+      .irq_o             (irq_o[2:0]),
+      .time_cfg_o        (time_cfg),
+      .time_commit_o     (time_commit),
+      .time_status_i     (time_status),
+      .ring_cfg_o        (ring_cfg),
+      .ring_status_i     (ring_status),
+      .cmd_push_o        (cmd_push),
+      .cmd_o             (cmd_push_data),
+      .cmd_push_done_i   (cmd_push_done),
+      .cmd_push_ok_i     (cmd_push_ok),
+      .cmd_status_valid_i(cmd_status_valid),
+      .cmd_status_i      (cmd_status),
+      .cmd_status_pop_o  (cmd_status_pop),
+      .cmd_level_i       (cmd_level),
+      .cmd_status_event_i(cmd_status_event),
+      .cmd_reject_event_i(cmd_reject_event)
+  );
+
+  nen_regs_chan #(
+      .CFG       (CFG),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regs_chan (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .axil_req_i          (block_req[1]),
+      .axil_rsp_o          (block_rsp[1]),
+      .fe_cfg_o            (fe_cfg),
+      .fe_commit_o         (fe_commit),
+      .fe_clear_o          (fe_clear),
+      .fe_status_i         (fe_status),
+      .smem_status_i       (smem_status),
+      .published_valid_i   (published_valid),
+      .published_block_i   (published_block),
+      .time_lost_i         (time_lost),
+      .overrun_i           (overrun),
+      .commit_valid_o      (commit_valid),
+      .commit_ready_i      (commit_ready),
+      .commit_o            (commit),
+      .chan_event_valid_o  (chan_event_valid),
+      .chan_event_channel_o(chan_event_channel),
+      .loop_commit_valid_o (loop_commit_valid),
+      .loop_commit_ready_i (loop_commit_ready),
+      .loop_commit_o       (loop_commit),
+      .loop_coef_valid_o   (loop_coef_valid),
+      .loop_coef_ready_i   (loop_coef_ready),
+      .loop_coef_o         (loop_coef),
+      .loop_stale_i        (loop_stale),
+      .irq_o               (irq_o[3]),
+      .code_ram_req_valid_o(code_req_valid[CodePortHost]),
+      .code_ram_req_ready_i(code_req_ready[CodePortHost]),
+      .code_ram_req_o      (code_req[CodePortHost]),
+      .code_ram_rsp_i      (code_rsp[CodePortHost])
+  );
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  UpdateOneLane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(update_valid));
+
+  UpdateOwned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_any |-> update_valid != '0);
+
+  EpochAdvanceOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_advance |=> !epoch_advance);
+
+  for (genvar g = 0; g < Lanes; g++) begin : g_sva
+    LaneDumpHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dump_valid[g] && !dump_ready[g] |=> dump_valid[g] && $stable(
+        dump[g]
+    ));
+
+    CommitHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_valid[g] && !commit_ready[g] |=> commit_valid[g] && $stable(
+        commit
+    ));
+
+    EpochHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        epoch_valid[g] && !epoch_ready[g] && !epoch_advance |=> epoch_valid[g] || !epoch_sched.valid);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

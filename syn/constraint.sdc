@@ -1,0 +1,86 @@
+# CLOCKS
+# ASAP7 libraries count time in picoseconds. The first period below is read by the flow for ABC.
+set clk_period 2604
+set sample_period 20833
+
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+set sample_clocks {}
+set sample_clock_ports [get_ports -quiet sample_clk_i*]
+set band 0
+foreach port $sample_clock_ports {
+  if {[llength $sample_clock_ports] == 1} {
+    set name sample_clk_i
+  } else {
+    set name sample_clk_i_$band
+  }
+  create_clock -name $name -period $sample_period $port
+  lappend sample_clocks $name
+  incr band
+}
+
+# Each band's sample clock is locked to the TCXO but asynchronous to the core, and every crossing
+# goes through the Gray-coded FIFO or a synchronizer wrapper, so no path between domains is timed.
+foreach name $sample_clocks {
+  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks $name]
+}
+for {set i 0} {$i < [llength $sample_clocks]} {incr i} {
+  for {set j [expr {$i + 1}]} {$j < [llength $sample_clocks]} {incr j} {
+    set_clock_groups -asynchronous \
+      -group [get_clocks [lindex $sample_clocks $i]] -group [get_clocks [lindex $sample_clocks $j]]
+  }
+}
+
+# PORT GROUPS
+set clock_ports [get_ports {clk_i sample_clk_i*}]
+set sample_inputs [get_ports -quiet {rf_* sample_rst_ni*}]
+set sample_outputs [get_ports -quiet {sample_*_o*}]
+set core_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {![string match clk_i $name] && ![string match sample_clk_i* $name]
+      && ![string match rf_* $name] && ![string match sample_rst_ni* $name]} {
+    lappend core_inputs $port
+  }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {![string match sample_* [get_full_name $port]]} {
+    lappend core_outputs $port
+  }
+}
+
+# PORT DELAYS
+# A port is budgeted as if a register of the neighbouring unit sat at its far end.
+set input_max 0.20
+set input_min 0.02
+set output_max 0.20
+set output_min 0.00
+
+set_input_delay -clock clk_i -max [expr {$input_max * $clk_period}] $core_inputs
+set_input_delay -clock clk_i -min [expr {$input_min * $clk_period}] $core_inputs
+set_output_delay -clock clk_i -max [expr {$output_max * $clk_period}] $core_outputs
+set_output_delay -clock clk_i -min [expr {$output_min * $clk_period}] $core_outputs
+
+# With two bands the sample ports are constrained against both sample clocks. The pairing with
+# the other band's clock is cut by its clock group, so only the band's own clock is timed.
+foreach name $sample_clocks {
+  if {[llength $sample_inputs] > 0} {
+    set_input_delay -add_delay -clock $name -max [expr {$input_max * $sample_period}] $sample_inputs
+    set_input_delay -add_delay -clock $name -min [expr {$input_min * $sample_period}] $sample_inputs
+  }
+  if {[llength $sample_outputs] > 0} {
+    set_output_delay -add_delay -clock $name -max [expr {$output_max * $sample_period}] $sample_outputs
+    set_output_delay -add_delay -clock $name -min [expr {$output_min * $sample_period}] $sample_outputs
+  }
+}
+
+# Event inputs are asynchronous by definition and enter through a two-flop synchronizer only.
+set event_inputs [get_ports -quiet event_i*]
+if {[llength $event_inputs] > 0} {
+  set_false_path -from $event_inputs
+}
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_inputs $sample_inputs]
+set_load 4.0 [all_outputs]
