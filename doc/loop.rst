@@ -345,11 +345,12 @@ product, then a shift in two stages, latency 3) serves 13 products per dump. Eac
 Timing
 ~~~~~~
 
-An update leaves 55 cycles after its dump is issued. With an empty queue a dump is issued 4 to 19 cycles after it is
-accepted, so its update leaves 59 to 74 cycles after acceptance. Dumps offered back to back leave their updates 16
-cycles apart. For 72 dumps offered in consecutive cycles the last update leaves at most 1,210 cycles after the first
-dump is accepted, well inside the 3,840 cycles (10 us) that the lane allows. The queue holds a dump for at most
-72 x 16 + 64 cycles.
+An update leaves 55 cycles after its dump is issued. A dropped dump pulses ``stale_valid_o`` for one cycle in the same
+place, 55 cycles after issue, so updates and drops leave in the same frame cycle and never together. With an empty
+queue a dump is issued 4 to 19 cycles after it is accepted, so its update or drop pulse leaves 59 to 74 cycles after
+acceptance. Dumps offered back to back leave their updates 16 cycles apart. For 72 dumps offered in consecutive cycles
+the last update leaves at most 1,210 cycles after the first dump is accepted, well inside the 3,840 cycles (10 us)
+that the lane allows. The queue holds a dump for at most 72 x 16 + 64 cycles.
 
 Ports
 -----
@@ -428,14 +429,14 @@ The reference model in ``dv/tb/loop_unit`` is written in C from this chapter and
    * - Test
      - What it checks
    * - ``loop_unit``
-     - Directed dumps (zero, full-scale and single-value accumulators, axis prompts, early and late both zero,
-       invalid dumps) and about 12,000 random dumps on all channels with random and realistic coefficients, random
-       gaps and random modes, every output bit-exact against the model. Stale generations (commit before the dump is
-       accepted, commit while it is in flight, and a commit at every distance from 0 to 95 cycles behind a dump
-       followed at once by the new track's first dump), a coefficient write followed at once by a dump, every mode
-       switch, idle latency, 72 dumps back to back (cycle count checked against the bound above), 200 dumps back to
-       back (ready low within its bound, none lost), a third dump at every distance behind two, a reset under
-       traffic and a dump and a commit offered in the first cycle after reset.
+     - Directed dumps (zero, full-scale and single-value accumulators, axis prompts, early and late both zero, invalid
+       dumps) and about 12,000 random dumps on all channels with random and realistic coefficients, random gaps and
+       random modes, every output bit-exact against the model. Stale generations (commit before the dump is accepted,
+       stale dumps on every channel back to back and with gaps, commit while it is in flight, and a commit at every
+       distance from 0 to 95 cycles behind a dump followed at once by the new track's first dump), a coefficient write
+       followed at once by a dump, every mode switch, idle latency, 72 dumps back to back (cycle count checked against
+       the bound above), 200 dumps back to back (ready low within its bound, none lost), a third dump at every
+       distance behind two, a reset under traffic and a dump and a commit offered in the first cycle after reset.
    * - ``loop_jitter``
      - Closed loop at 45 dB-Hz with 10 ms integrations, a 15 Hz third-order PLL and a 1 Hz first-order DLL with
        carrier aiding at early-late spacing d = 1 chip. A C correlator model driven by the RTL updates produces 2,000

@@ -222,7 +222,8 @@ Verification
 
 ``time_pps`` runs a cycle-by-cycle reference of the rules above against ``time_o``, ``pps_o``, ``pps_edge_o``, the
 residual and the PPS status, through nominal running, fractional periods, nonzero positive and negative offsets, rate
-steering, the phase steps of the table, steering across a second boundary, thousands of random commits and a reset in
-mid-run followed by a commit in its first cycle. ``time_event`` drives the event pins at random points between clock
-edges with steering commits in between and checks every record against the reference time base, the drop count under
-backpressure, the epoch schedule and a reset in mid-run.
+steering, the phase steps of the table, steering across a second boundary, epoch schedules whose band-1 index carries
+or borrows between its 32-bit halves above 2^32, thousands of random commits and a reset in mid-run followed by a
+commit in its first cycle. ``time_event`` drives the event pins at random points between clock edges with steering
+commits in between and checks every record against the reference time base, the drop count under backpressure, the
+epoch schedule and a reset in mid-run.

@@ -122,6 +122,7 @@ module tb_dma_cmdq;
   longint max_wait = 0;
   int unsigned watch_channel = 1000;  // channel whose commands must not wait
   int unsigned pushing_tag = 0;  // push in progress
+  int unsigned push_cycles = 0;  // cycles of the last push, its write included
 
   always @(posedge clk) begin
     cycles++;
@@ -425,6 +426,7 @@ module tb_dma_cmdq;
       tick();
       if (++waited > 500) $fatal(1, "push of tag %0d never completed", c.tag);
     end
+    push_cycles = waited + 1;
     if (push_ok && !expect_ok && popped != popped_before) begin
       register(rec);
     end else if (push_ok != expect_ok) begin
@@ -500,6 +502,7 @@ module tb_dma_cmdq;
   initial begin
     longint unsigned next_index[Channels];
     int unsigned slverr_before;
+    int unsigned first_tag;
 
     $urandom(5);
     push_cmd = '0;
@@ -652,9 +655,22 @@ module tb_dma_cmdq;
     if (level.queued != 0 || level.reserved != 0 || level.statuses != 0)
       $fatal(1, "levels in reset");
     // a push in the first cycle after reset
+    // The queue is idle and empty, so the push is decided within its five
+    // cycles and its command reaches lane 0 after one dispatch of four more.
     rst_ni = 1'b1;
+    first_tag = next_tag;
     push_command(9, ahead(100));
+    if (push_cycles > 5) $fatal(1, "push after reset took %0d cycles", push_cycles);
+    checks++;
     push_command(9, ahead(50));
+    tick(10);
+    if (commands[first_tag].where != Presented ||
+        commands[first_tag].presented_at - commands[first_tag].pushed_at > 10) begin
+      $fatal(1, "command pushed after reset not presented in time: %s, at %0d from %0d",
+             commands[first_tag].where.name(), commands[first_tag].presented_at,
+             commands[first_tag].pushed_at);
+    end
+    checks++;
     wait_all_done(5_000);
 
     if (checks < 1000 || outcomes[CmdFlushed] == 0 || outcomes[CmdLate] == 0 ||

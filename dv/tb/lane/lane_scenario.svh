@@ -412,11 +412,70 @@
     sync(4);
   endtask
 
+  // ==========================================================================
+  // NEGATIVE CODE STEP
+  // ==========================================================================
+
+  // A scalar loop update whose code correction outweighs the base step stops the code, because the step in force
+  // clamps at zero. Two new base steps follow, the first leaving the sum at -1 and the second making it positive.
+  // The stop is kept to a few blocks so the accumulators stay far from their range.
+  task automatic negative_code_step();
+    chan_cfg_t cfg;
+    nco_cmd_t x;
+    loop_update_t u;
+    longint base;
+    longint dumps;
+    longint correction = -rate_step(4.0) - 64'sd68719476736;
+    int c = 3;
+
+    cfg = make_cfg(c, u_ring.published + 1, ModeScalar, 127, rate_step(4.0), 1);
+    start_context(c, cfg);
+    epochs_on = 1'b1;
+    loop_on = 1'b0;
+    while (!(ctx_waiting[c] && !ctx_in_flight[c])) @(posedge clk);
+    sync(c);
+    pending_loop.delete();
+    u.channel = channel_t'(BaseChannel + c);
+    u.generation = channel_gen_t'(nen_model_state_field(model[c], StateGeneration));
+    u.carr_correction = 32'sd4321;
+    u.code_correction = 48'(correction);
+    send_update(u);
+    wait_cursor(c, ctx_cursor[c] + 1024);
+    sync(c);
+    check(nen_model_state_field(model[c], StateBk) + nen_model_state_field(model[c], StateCk) < 0,
+          "code step sum not negative after the update");
+
+    // still stopped at a sum of -1, then moving again
+    base = (ctx_cursor[c] / 512 + 2) * 512;
+    x = plain_command(base + 37);
+    x.set_code_step = 1'b1;
+    x.code_step = CodeFracWidth'(-correction - 1);
+    send_command(c, x);
+    x = plain_command(base + 512 + 300);
+    x.set_code_step = 1'b1;
+    x.code_step = CodeFracWidth'(rate_step(8.0));
+    send_command(c, x);
+    wait_cursor(c, base + 512);
+    sync(c);
+    check(nen_model_state_field(model[c], StateBk) + nen_model_state_field(model[c], StateCk) == -1,
+          "code step sum not -1");
+    dumps = nen_model_state_field(model[c], StateDumpCount);
+    loop_on = 1'b1;
+    wait_cursor(c, ctx_cursor[c] + 3 * 2048);
+    sync(c);
+    check(nen_model_state_field(model[c], StateDumpCount) >= dumps + 2, "no dumps after the code moved again");
+    epochs_on = 1'b0;
+    wait (epoch_block < 0);
+    stop_context(c);
+    sync(c);
+  endtask
+
   task automatic run_scenario();
     fork
       epoch_driver();
     join_none
     lone_context();
+    negative_code_step();
     reset_under_traffic();
     full_lane(80);
     restart_after_time_loss();

@@ -29,6 +29,8 @@ module tb_loop_unit;
   localparam int unsigned LatencyMax = 74;
   localparam int unsigned BurstBound = 1210;
   localparam int unsigned ReadyLowBound = 64;
+  localparam int unsigned FrameCycles = 16;
+  localparam int unsigned IssueToOutput = 55;
 
   localparam int OutNone = 0;
   localparam int OutUpdate = 1;
@@ -110,6 +112,7 @@ module tb_loop_unit;
     int     carr;
     longint code;
     longint accepted;
+    bit     timed;    // accepted is the cycle of acceptance
   } outcome_t;
 
   outcome_t expected[$];
@@ -122,6 +125,13 @@ module tb_loop_unit;
   int min_latency;
   int either_updates;
   int either_stales;
+  int stale_timing_checks;
+
+  // Frame cycle in which outputs leave, learnt from the first update after a reset. Every output,
+  // update or drop, leaves 55 cycles after an issue, and issues fall in the first cycle of a frame.
+  bit output_phase_known;
+  int unsigned output_phase;
+  longint unsigned unplaced_stales[$];
 
   function automatic void fail(string message);
     $fatal(1, "loop_unit: %s", message);
@@ -145,8 +155,33 @@ module tb_loop_unit;
         if (expected.size() == 0) begin
           fail($sformatf("output with nothing expected (channel %0d)", update.channel));
         end
+        if (update_valid && stale_valid) begin
+          fail($sformatf("update of ch %0d and drop of ch %0d in one cycle", update.channel,
+                         stale_channel));
+        end
         e = expected.pop_front();
         latency = int'(cycle + 1 - e.accepted);
+        if (update_valid && !output_phase_known) begin
+          output_phase_known = 1'b1;
+          output_phase = int'((cycle + 1) % FrameCycles);
+        end
+        if (stale_valid) unplaced_stales.push_back(cycle + 1);
+        if (update_valid && int'((cycle + 1) % FrameCycles) != output_phase) begin
+          fail($sformatf("update at frame cycle %0d, earlier outputs at %0d", (cycle + 1) % FrameCycles,
+                         output_phase));
+        end
+        while (output_phase_known && unplaced_stales.size() > 0) begin
+          longint unsigned at;
+          at = unplaced_stales.pop_front();
+          if (int'(at % FrameCycles) != output_phase) begin
+            fail($sformatf("stale pulse at frame cycle %0d, updates at %0d (%0d cycles after an issue)",
+                           at % FrameCycles, output_phase, IssueToOutput));
+          end
+          stale_timing_checks++;
+        end
+        if (stale_valid && e.timed && latency < int'(LatencyMin)) begin
+          fail($sformatf("stale pulse %0d cycles after acceptance, at least %0d", latency, LatencyMin));
+        end
         if (latency > max_latency) max_latency = latency;
         if (latency < min_latency) min_latency = latency;
         last_event <= cycle + 1;
@@ -224,7 +259,7 @@ module tb_loop_unit;
     return d;
   endfunction
 
-  function automatic void model_dump(item_t item, longint accepted_at);
+  function automatic void model_dump(item_t item, longint accepted_at, bit timed = 1'b1);
     outcome_t e;
     int carr;
     longint code;
@@ -235,6 +270,7 @@ module tb_loop_unit;
     e.carr = carr;
     e.code = code;
     e.accepted = accepted_at;
+    e.timed = timed;
     expected.push_back(e);
   endfunction
 
@@ -468,6 +504,8 @@ module tb_loop_unit;
     commit_valid = 1'b0;
     coef_valid = 1'b0;
     expected.delete();
+    unplaced_stales.delete();
+    output_phase_known = 1'b0;
     loop_dpi_reset();
     foreach (generation[ch]) generation[ch] = 0;
     repeat (cycles) @(negedge clk);
@@ -616,9 +654,34 @@ module tb_loop_unit;
     send_commit(ch, generation[ch] + 1, 1'b1);
     item = make_item(ch, int'(ModeScalar), 1);
     item.generation = generation[ch] - 1;
+    min_latency = 1 << 30;
+    max_latency = 0;
     send(item);
     drain();
     if (stales_seen == 0) fail("no stale output for a dump of an old generation");
+    if (min_latency < int'(LatencyMin) || max_latency > int'(LatencyMax)) begin
+      fail($sformatf("idle stale pulse %0d to %0d cycles after acceptance, specified %0d to %0d",
+                     min_latency, max_latency, LatencyMin, LatencyMax));
+    end
+
+    // stale dumps on every channel, back to back and with gaps, one pulse each
+    for (int round = 0; round < 2; round++) begin
+      item_t items[$];
+      int stales_before;
+      stales_before = stales_seen;
+      for (int c = 0; c < Channels; c++) begin
+        item = make_item(c, int'(ModeScalar), 1);
+        if (c % 3 != round) item.generation = generation[c] + 1 + c % 5;
+        if (round == 1) item.gap = c % 4;
+        items.push_back(item);
+      end
+      stream(items, 1'b0);
+      drain();
+      if (stales_seen - stales_before != Channels - (Channels + 2 - round) / 3) begin
+        fail($sformatf("%0d stale pulses for %0d stale dumps", stales_seen - stales_before,
+                       Channels - (Channels + 2 - round) / 3));
+      end
+    end
 
     // commit while the dump is in flight, then the new track's first dump
     for (int k = 0; k < 4; k++) begin
@@ -630,7 +693,7 @@ module tb_loop_unit;
       send(item);
       repeat (k * 8) @(negedge clk);
       send_commit(ch, generation[ch] + 1, 1'b1);
-      model_dump(item, longint'(cycle));
+      model_dump(item, longint'(cycle), 1'b0);
       if (k >= 2) begin
         second = make_item(ch, int'(ModeScalar), 1);
         send(second);
@@ -662,7 +725,7 @@ module tb_loop_unit;
       item = make_item(ch, int'(ModeScalar), 1);
       item.skip_model = 1'b1;
       send(item);
-      model_dump(item, longint'(cycle));
+      model_dump(item, longint'(cycle), 1'b0);
       if (expected[$].kind == OutUpdate) expected[$].kind = OutEither;
       repeat (delay) @(negedge clk);
       send_commit(ch, generation[ch] + 1, 1'b1);
@@ -809,6 +872,8 @@ module tb_loop_unit;
     updates_seen = 0;
     stales_seen = 0;
     accepted_dumps = 0;
+    stale_timing_checks = 0;
+    output_phase_known = 1'b0;
     dump = '0;
     commit = '0;
     coef = '0;
@@ -836,6 +901,9 @@ module tb_loop_unit;
 
     if (loop_dpi_range_errors() != 0) fail("CORDIC values left 24 bits in the model");
     if (checks == 0 || updates_seen == 0 || stales_seen == 0) fail("no checks ran");
+    if (stale_timing_checks != stales_seen || unplaced_stales.size() != 0) begin
+      fail($sformatf("%0d of %0d stale pulses timed", stale_timing_checks, stales_seen));
+    end
     $display("loop_unit: %0d dumps accepted, %0d updates and %0d stale drops checked",
              accepted_dumps, updates_seen, stales_seen);
     $display("PASS");

@@ -21,6 +21,7 @@ module tb_time_pps;
   logic rec_valid;
   record_t rec;
   epoch_sched_t epoch;
+  logic epoch_advance = 1'b0;
 
   always #1.3 clk = !clk;
 
@@ -41,7 +42,7 @@ module tb_time_pps;
       .rec_ready_i    (1'b1),
       .rec_o          (rec),
       .epoch_o        (epoch),
-      .epoch_advance_i(1'b0)
+      .epoch_advance_i(epoch_advance)
   );
 
   // ==========================================================================
@@ -54,6 +55,13 @@ module tb_time_pps;
   int unsigned late_edges = 0;
   int unsigned edges_in_step = 0;
   logic in_reset = 1'b1;
+  int unsigned epochs_checked = 0;
+
+  // epoch expectation, set by the stimulus in the cycle it acts
+  bit epoch_expect_valid = 0;
+  int unsigned epoch_number;
+  longint unsigned epoch_index;
+  longint epoch_offset;
 
   task automatic fail(string what);
     $display("last edge %0d, last PPS commit %0d, rate %h", model.last_edge, model.last_pps_commit,
@@ -106,6 +114,25 @@ module tb_time_pps;
         fail($sformatf("next instant %h, expected %h", status.pps_next, model.instant));
       end
       checks += 2;
+
+      // epoch schedule
+      if (epoch.valid !== epoch_expect_valid) begin
+        fail($sformatf("epoch valid %b, expected %b", epoch.valid, epoch_expect_valid));
+      end
+      if (epoch.valid && (epoch.number !== epoch_number || epoch.band0_index !== epoch_index ||
+                          epoch.band1_index !== epoch_index + epoch_offset)) begin
+        fail($sformatf(
+             "epoch %0d %h %h, expected %0d %h %h",
+             epoch.number,
+             epoch.band0_index,
+             epoch.band1_index,
+             epoch_number,
+             epoch_index,
+             epoch_index + epoch_offset
+             ));
+      end
+      if (epoch.valid) epochs_checked++;
+      checks++;
       model.advance();
     end
   end
@@ -189,6 +216,73 @@ module tb_time_pps;
     model.pulse   = width;
   endtask
 
+  // EPOCH SCHEDULE
+  task automatic epoch_commit(bit enable, longint unsigned first, int unsigned period, int offset);
+    cfg.epoch_enable = enable;
+    cfg.epoch_first = first;
+    cfg.epoch_period = period;
+    cfg.epoch_band1_offset = offset;
+    commit = '0;
+    commit.epoch = 1'b1;
+    tick();
+    commit = '0;
+    epoch_expect_valid = 0;
+    tick();
+    epoch_expect_valid = enable;
+    epoch_number = 0;
+    epoch_index = first;
+    epoch_offset = longint'(offset);
+  endtask
+
+  task automatic epoch_step();
+    epoch_advance = 1'b1;
+    tick();
+    epoch_advance = 1'b0;
+    epoch_expect_valid = 0;
+    tick();
+    epoch_expect_valid = 1;
+    epoch_number++;
+    epoch_index += longint'(cfg.epoch_period);
+  endtask
+
+  // Band-1 indices above 2^32, with carries and borrows between the halves.
+  task automatic epoch_schedules();
+    // a positive offset carries into the upper half
+    epoch_commit(1, 64'h0000_0002_ffff_ff00, 48_000, 32'h0000_1000);
+    for (int i = 0; i < 4; i++) epoch_step();
+    // a negative offset carries out of the lower half and leaves the upper half alone
+    epoch_commit(1, 64'h0000_0005_8000_0000, 32'h1000_0000, -16);
+    for (int i = 0; i < 12; i++) begin
+      tick($urandom_range(0, 4));
+      epoch_step();
+    end
+    // a negative offset borrows from the upper half
+    epoch_commit(1, 64'h0000_0001_0000_0010, 32'h0000_0100, -32'sh0000_0100);
+    for (int i = 0; i < 3; i++) epoch_step();
+    // the most negative and most positive offsets, with a period that carries on every step
+    epoch_commit(1, 64'h1234_5678_0000_0000, 32'hffff_ffff, 32'h8000_0000);
+    for (int i = 0; i < 5; i++) epoch_step();
+    epoch_commit(1, 64'h7fff_ffff_8000_0001, 32'hffff_ffff, 32'h7fff_ffff);
+    for (int i = 0; i < 5; i++) epoch_step();
+    // the 64-bit index wraps
+    epoch_commit(1, 64'hffff_ffff_ffff_ff00, 32'h0000_0200, 32'h0000_0400);
+    epoch_step();
+    epoch_commit(1, 64'h0000_0000_0000_0010, 32'h0000_0020, -32'sh0000_0100);
+    epoch_step();
+    // random schedules, half of them with the lower half of the index near its top
+    for (int k = 0; k < 200; k++) begin
+      longint unsigned first;
+      int offset;
+      first = {$urandom, $urandom};
+      if (k % 2 == 0) first[31:0] = 32'hffff_ffff - $urandom_range(0, 32'h0001_0000);
+      offset = $urandom;
+      epoch_commit(1, first, $urandom, offset);
+      repeat ($urandom_range(0, 3)) epoch_step();
+    end
+    epoch_commit(0, 64'h0000_0003_0000_0000, 10, -1);
+    tick(4);
+  endtask
+
   initial begin
     time_bits_t now;
     time_bits_t second;
@@ -206,6 +300,9 @@ module tb_time_pps;
     // NOMINAL RATE, NO PPS
     tick(200);
     if (edges != 0) $fatal(1, "PPS fired while disabled");
+
+    epoch_schedules();
+    if (epochs_checked < 400) $fatal(1, "only %0d epoch cycles checked", epochs_checked);
 
     // PPS WITH A POSITIVE OFFSET AND A FRACTIONAL PERIOD
     set_pulse(5);
@@ -353,6 +450,7 @@ module tb_time_pps;
     in_reset = 1'b1;
     tick(2);
     if (time_base !== '0 || pps !== 1'b0 || pps_edge !== 1'b0) $fatal(1, "outputs not reset");
+    epoch_expect_valid = 0;
     checks++;
     model.reset();
     cfg = '0;
