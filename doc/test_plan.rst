@@ -73,6 +73,20 @@ Unit tests
      - Self-tests of the RF driver, the AXI4 memory slave and the AXI4-Lite host.
    * - ``dv_model_selftest``
      - The C model against independent calculations: carrier table, CW tone, C/A correlation peak, NCO continuity, dump timing, 20 ms full scale, codes, front end, loop, generator C/N0.
+   * - ``top_smoke``
+     - The whole block from the RF ports to host memory: both bands from the IF generator at +100 and -100 ppm through
+       the front ends with DC removal, a notch and blanking on, C/A and LFSR-code channels in vector and scalar mode
+       with the loop closed in hardware, a stop and restart as a new track, every dump record bit-exact against the C
+       model fed with the same RF samples, every register of both C headers, SLVERR cases and the code RAM window.
+
+Formal and mutants
+------------------
+
+``make formal`` runs the bounded proof of the lane scheduler at two lanes and three contexts with 12-bit block
+numbers (tasks order at depth 16, release at depth 12, wait at depth 24, and a cover run). It is outside CI because
+it takes about 15 minutes. ``make mutants`` runs the rows of ``doc/mutants.rst`` for the admitted units, each against
+its named test on a copy of the tree. Rows listed in ``dv/mutants/equivalent.txt`` are checked by an eqy
+equivalence proof instead of a test, and ``dv/mutants/waived.txt`` holds at most two waivers with their reasons.
 
 Planned
 -------
