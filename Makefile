@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab formal mutants clean FORCE
+.PHONY: all lint test elab formal mutants mutant-proof clean FORCE
 
 all: lint test elab
 
@@ -74,6 +74,11 @@ formal:
 # MUTANTS
 mutants:
 	@MUTANT_UNITS="$(MUTANT_UNITS)" dv/mutants/run.sh
+
+# Equivalence proof of one mutant with eqy, outside CI, e.g.
+# make mutant-proof ID=m020 TOP=nen_corr LIST=rtl/nen_lane.f BOXES="nen_corr_track* nen_corr_taps*"
+mutant-proof:
+	@dv/mutants/equiv.sh $(ID) $(TOP) $(LIST) $(BOXES)
 
 clean:
 	rm -rf $(BUILD)

@@ -85,8 +85,9 @@ Formal and mutants
 ``make formal`` runs the bounded proof of the lane scheduler at two lanes and three contexts with 12-bit block
 numbers (tasks order at depth 16, release at depth 12, wait at depth 24, and a cover run). It is outside CI because
 it takes about 15 minutes. ``make mutants`` runs the rows of ``doc/mutants.rst`` for the admitted units, each against
-its named test on a copy of the tree. Rows listed in ``dv/mutants/equivalent.txt`` are checked by an eqy
-equivalence proof instead of a test, and ``dv/mutants/waived.txt`` holds at most two waivers with their reasons.
+its named test on a copy of the tree. ``dv/mutants/waived.txt`` holds at most two waivers with their reasons, and
+``dv/mutants/known_survivors.txt`` lists each survivor that has neither a killing test nor an equivalence proof, as a
+known issue. ``make mutant-proof`` runs an eqy proof of one row, outside CI.
 
 Planned
 -------

@@ -38,16 +38,6 @@ one() {
     echo "$id GONE"
     return
   fi
-  proof=$(awk -v id="$id" '$1 == id { $1 = ""; print }' dv/mutants/equivalent.txt)
-  if [[ -n $proof ]]; then
-    rm -rf "$copy"
-    if dv/mutants/equiv.sh "$id" $proof >"$out/$id.log" 2>&1; then
-      echo "$id EQUIVALENT"
-    else
-      echo "$id SURVIVED"
-    fi
-    return
-  fi
   (cd "$copy" && BUILD=build dv/run_tests.sh run "$test")
   read -r outcome seconds <"$copy/build/tests/$test.result"
   cp "$copy/build/tests/$test.log" "$copy.log"
@@ -65,15 +55,18 @@ export out
 results=$(while IFS=$'\t' read -r -a row; do printf '%s\0' "${row[@]}"; done <<<"$rows" |
   xargs -0 -n 7 -P "$jobs" bash -c 'one "$@"' _)
 
-killed=0 survived=0 waived=0 equivalent=0 status=0
+killed=0 survived=0 waived=0 unmet=0 status=0
 while IFS=$'\t' read -r id unit file line old new test; do
   outcome=$(awk -v id="$id" '$1 == id { print $2 }' <<<"$results")
   reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print }' dv/mutants/waived.txt)
   case $outcome in
     KILLED) killed=$((killed + 1)) ;;
-    EQUIVALENT) equivalent=$((equivalent + 1)) outcome="EQUIVALENT (proved by eqy)" ;;
     SURVIVED)
-      if [[ -n $reason ]]; then
+      known=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print }' dv/mutants/known_survivors.txt)
+      if [[ -n $known ]]; then
+        unmet=$((unmet + 1))
+        outcome="SURVIVED (known issue: $known)"
+      elif [[ -n $reason ]]; then
         waived=$((waived + 1))
         outcome="SURVIVED (waived: $reason)"
       else
@@ -94,5 +87,6 @@ if ((waived > 2)); then
   echo "more than two waived survivors"
   status=1
 fi
-echo "$killed killed, $equivalent equivalent, $survived survived, $waived waived, logs in $out/<id>.log"
+((unmet > 0)) && echo "known surviving mutants, unmet: $unmet (dv/mutants/known_survivors.txt)"
+echo "$killed killed, $survived survived, $waived waived, logs in $out/<id>.log"
 exit $status

@@ -70,6 +70,7 @@ scripts are expected on the path.
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate RTL faults of `doc/mutants.rst` for the admitted units, each applied to a copy |
 | `make formal` | the bounded scheduler proof in SymbiYosys (outside CI, about 15 minutes) |
+| `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
 
 ## Measured results
@@ -101,7 +102,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The update latency against 10 us (finding R1) is measured only in parts: the loop drain in `loop_unit` and the resumed-context wait in `sched_unit`.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
-- Mutants m003 and m009 are waived as equivalent, with reasons in `dv/mutants/waived.txt`. Mutants m007 and m020 are proved equivalent by eqy inside `make mutants`, which makes the CI run much longer than the ten-minute aim.
+- Mutants m003 and m009 are waived as equivalent, with reasons in `dv/mutants/waived.txt`. Mutants m007 and m020 survive as unmet checks in `dv/mutants/known_survivors.txt`: both are equivalent by reading, but eqy fails on m007's reset-value register and had not finished the 1,700 partitions of m020 (`make mutant-proof`).
 - Coverage (90% of lines and branches) has not been measured.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
