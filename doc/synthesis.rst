@@ -186,11 +186,11 @@ sample index in the sequencer (``u_seq.out_high_q``).
 
 Runs not made:
 
-* ``nen_time`` and ``nen_dma``, whose build files do not yet lint, and ``nen_regs`` and ``nen_top``, which do not
-  exist yet. So the full-size design has not been synthesized.
+* ``nen_top``. Since ``rtl/nen_top.f`` exists, ``make synth`` synthesizes the full design, and that run had not
+  finished when these figures were taken. So the full-size design has not been synthesized or timed.
 * ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``, which ``make synth`` includes but which were not run for
   these figures.
 * ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` is past 40,000 cells and will be laid out at reduced
   size or unit by unit.
 * The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output
-  known from X in Icarus), which need ``nen_top``.
+  known from X in Icarus).

@@ -1,8 +1,8 @@
 Test plan
 =========
 
-Every test is self-checking. Expected values come from the C reference model (written from this specification by
-verifiers who do not read the RTL) or from an independent implementation in the testbench. Tests run in Verilator
+Every test is self-checking. Expected values come from the C reference model (written from this specification alone,
+without the RTL) or from an independent implementation in the testbench. Tests run in Verilator
 with assertions on, from random initial state, on fixed seeds, and each has a cycle watchdog. ``make test`` runs them
 all and prints one line per test and a closing count. Tests that fail and are listed in ``dv/known_failures.txt`` are
 reported as known issues.
@@ -36,7 +36,7 @@ Unit tests
    * - ``smem_ring``
      - Writer at +100 ppm with all four readers streaming, port occupancy, starvation, release, hold, flush, overrun and reset in mid-traffic.
    * - ``dv_fe_xcheck``
-     - nen_fe against the verifiers' front-end model, 83,014 ring samples bit-exact, status fields and a band reset.
+     - nen_fe against the front end of the C reference model, 83,014 ring samples bit-exact, status fields and a band reset.
    * - ``code_fill``
      - Six fill engines on one code RAM against a separate chip reference: C/A PRNs 1 to 32, the L5 pair, 14-stage pairs with restarts and truncation, memory and secondary codes, windows across epochs, backpressure, fill latency.
    * - ``code_ram``
@@ -44,9 +44,9 @@ Unit tests
    * - ``code_galois``
      - RTL chip sequences against sequences built by galois from the primitive polynomials, C/A PRNs 1 to 32 against the public octal table, L5 and 14-stage pairs.
    * - ``lane``
-     - Verifiers' lane testbench from the port list: every dump, latch and command status bit-exact against the C model, NCO continuity at 780 context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
+     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at 780 context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
    * - ``lane_unit``
-     - Designers' lane testbench with its own per-sample reference: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block.
+     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block.
    * - ``sched_unit``
      - Scheduler of 3 lanes by 12 contexts with behavioural lanes at 4,096 and 4,095.6 cycles per block: every pass starts where the last ended, no dispatch in flight or while waiting, priority, release, wait bound, a lone context five blocks behind the writer (R5).
    * - ``merge_unit``
@@ -54,7 +54,7 @@ Unit tests
    * - ``loop_unit``
      - Every update bit-exact against a C model of the loop chapter over about 12,900 dumps, commits at every distance behind a dump (R4), coefficient writes, mode switches, 72 dumps back to back, reset under traffic.
    * - ``dv_loop_xcheck``
-     - nen_loop against the verifiers' loop model, 2,733 updates bit-exact, stale and vector dumps, 72 dumps in 1,195 cycles.
+     - nen_loop against the loop engine of the C reference model, 2,733 updates bit-exact, stale and vector dumps, 72 dumps in 1,195 cycles.
    * - ``loop_jitter``
      - Closed loop at 45 dB-Hz, 10 ms, 15 Hz third-order PLL and 1 Hz DLL against the thermal-noise expressions in NumPy.
    * - ``time_pps``
