@@ -16,7 +16,7 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
 
 .. code-block:: sh
 
-   make synth                                # full design, or every unit build without it
+   make synth                                # full design, about 75 min
    make synth SYNTH_BLOCKS="nen_fe nen_smem" # chosen unit builds only
    make pnr BLOCK=nen_fe NUM_CORES=4         # one block to routed layout
 
@@ -83,7 +83,35 @@ Results
 All figures were measured with the configuration and constraints in the repository. Slack is the worst over every
 path of the clock, in picoseconds.
 
-.. list-table:: Synthesis (``make synth``)
+.. list-table:: Full design (``make synth``, top ``nen_top``)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 807,179
+   * - macros
+     - 43 (9 ``fakeram7_256x256``, 16 ``fakeram_256x64``, 14 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``)
+   * - flops
+     - 126,662
+   * - area
+     - 152,030 um2
+   * - ``clk_i`` setup, WC
+     - 371.2
+   * - ``clk_i`` hold, BC
+     - -1.9
+   * - ``sample_clk_i_0`` and ``sample_clk_i_1`` setup, WC
+     - 16,631.2 each
+   * - ``sample_clk_i_0`` and ``sample_clk_i_1`` hold, BC
+     - 30.8 each
+   * - run time
+     - 73 min (technology mapping in ABC 60 min)
+
+The worst setup path of the full design is the sample-index increment in the front-end sequencer of band 1
+(``u_fe.u_seq.out_high_q``), a 32-bit carry chain mapped as a ripple of OR gates. The only unconstrained endpoints
+are the first stages of the event synchronizers, left so on purpose by the false path on ``event_i``.
+
+.. list-table:: Unit builds (``make synth SYNTH_BLOCKS=<unit>``)
    :header-rows: 1
 
    * - unit
@@ -151,9 +179,10 @@ path of the clock, in picoseconds.
      - no sample clock
      - no sample clock
 
-The two negative hold figures are both on the data input of a fakeram macro, whose hold time (50 ps) exceeds the
+Every negative hold figure is on the data input of a fakeram macro, whose hold time (50 ps) exceeds the
 clock-to-output delay of the register in front of it with ideal clocks. The flow inserts hold buffers on such paths
-after clock tree synthesis.
+after clock tree synthesis. Each unit row was measured on the sources as they stood at its run. The lane has changed
+since its row was measured, and the full-design figures include the newer lane.
 
 .. list-table:: Layout of ``nen_fe`` (``make pnr BLOCK=nen_fe``)
    :header-rows: 1
@@ -186,11 +215,9 @@ sample index in the sequencer (``u_seq.out_high_q``).
 
 Runs not made:
 
-* ``nen_top``. Since ``rtl/nen_top.f`` exists, ``make synth`` synthesizes the full design, and that run had not
-  finished when these figures were taken. So the full-size design has not been synthesized or timed.
-* ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``, which ``make synth`` includes but which were not run for
-  these figures.
-* ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` is past 40,000 cells and will be laid out at reduced
-  size or unit by unit.
+* ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` (about 104,000 cells) and the full design are past
+  40,000 cells and will be laid out at reduced size or unit by unit.
+* ``make synth`` of the unit builds ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``. They are part of the
+  full design above but were not run alone.
 * The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output
   known from X in Icarus).

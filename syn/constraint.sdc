@@ -7,16 +7,14 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
 set sample_clocks {}
 set sample_clock_ports [get_ports -quiet sample_clk_i*]
-set band 0
 foreach port $sample_clock_ports {
-  if {[llength $sample_clock_ports] == 1} {
-    set name sample_clk_i
-  } else {
+  if {[regexp {\[([0-9]+)\]} [get_full_name $port] match band]} {
     set name sample_clk_i_$band
+  } else {
+    set name sample_clk_i
   }
   create_clock -name $name -period $sample_period $port
   lappend sample_clocks $name
-  incr band
 }
 
 # Each band's sample clock is locked to the TCXO but asynchronous to the core, and every crossing

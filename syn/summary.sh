@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Usage: summary.sh synth|pnr BLOCK REPORTS_DIR LOGS_DIR SECONDS
 set -euo pipefail
 stage=$1
 block=$2
