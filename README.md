@@ -86,12 +86,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
+| full design `nen_top` after synthesis: cells, setup slack at WC | 807,179 cells (43 macros), +371.2 ps | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
 
 The all-channel 50 ms run, the acquisition search and trials, and the top-level measurement of update latency against
-10 us are not built yet, so they have no figure. `make synth` has not been run on the full `nen_top`.
+10 us are not built yet, so they have no figure. Only `nen_fe` has been laid out.
 
 ## Known issues
 
