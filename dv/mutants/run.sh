@@ -55,14 +55,17 @@ export out
 results=$(while IFS=$'\t' read -r -a row; do printf '%s\0' "${row[@]}"; done <<<"$rows" |
   xargs -0 -n 7 -P "$jobs" bash -c 'one "$@"' _)
 
+# Text after the row id in a list file, empty when the id is not listed
+lookup() { awk -v id="$1" '$1 == id { $1 = ""; sub(/^ +/, ""); print }' "$2"; }
+
 killed=0 survived=0 waived=0 unmet=0 status=0
 while IFS=$'\t' read -r id unit file line old new test; do
   outcome=$(awk -v id="$id" '$1 == id { print $2 }' <<<"$results")
-  reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print }' dv/mutants/waived.txt)
   case $outcome in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
-      known=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ +/, ""); print }' dv/mutants/known_survivors.txt)
+      known=$(lookup "$id" dv/mutants/known_survivors.txt)
+      reason=$(lookup "$id" dv/mutants/waived.txt)
       if [[ -n $known ]]; then
         unmet=$((unmet + 1))
         outcome="SURVIVED (known issue: $known)"
