@@ -812,6 +812,7 @@ package nen_pkg;
   localparam int unsigned PpsErrorWidth = 32;
   localparam int unsigned PpsPulseWidth = 32;  // core cycles
   localparam int unsigned MaxEventInputs = 4;
+  localparam int unsigned MaxBands = 2;
   localparam int unsigned EventCountWidth = 32;
   localparam int unsigned EpochNumberWidth = 32;
   localparam int unsigned EpochPeriodWidth = 32;
@@ -867,6 +868,14 @@ package nen_pkg;
     sample_index_t               band0_index;
     sample_index_t               band1_index;
   } epoch_sched_t;
+
+  // epoch gatherer status, shown in the tracking register block
+  typedef struct packed {
+    logic [31:0]           completed;    // epoch record sets handed to the measurement ring
+    logic [31:0]           dropped;      // epochs dropped whole
+    logic [MaxBands-1:0]   band_absent;  // band reported absent since its reset
+    logic                  drop;         // strobe, an epoch was dropped
+  } epoch_status_t;
 
   // record rings and command queue (nen_dma)
   localparam int unsigned RingPtrWidth = 32;  // byte offset within a ring
