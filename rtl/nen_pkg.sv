@@ -877,6 +877,144 @@ package nen_pkg;
     logic                  drop;         // strobe, an epoch was dropped
   } epoch_status_t;
 
+  // lock detection, bit sync and data bits (nen_lock)
+  localparam int unsigned LockBins = 20;  // bit-sync histogram positions
+  localparam int unsigned LockBinWidth = 8;
+  localparam int unsigned LockPeriodWidth = 5;  // dumps per data bit, 0 is none
+  localparam int unsigned LockWindowWidth = 4;  // log2 of dumps per window
+  localparam int unsigned LockWindowMax = 10;
+  localparam int unsigned LockCountWidth = 10;  // dumps into the window
+  localparam int unsigned LockRecordBits = 64;  // most bits in one record
+  localparam int unsigned LockBitCountWidth = 7;
+  localparam int unsigned LockLogWidth = 14;  // log2 in 2^-8, inputs below 2^64
+  localparam int unsigned LockCn0Width = 16;  // dB-Hz in 2^-8
+  localparam int unsigned LockPliWidth = 16;  // signed, 2^-15
+  localparam int unsigned LockSlipShiftWidth = 2;
+
+  typedef logic [LockBinWidth-1:0] lock_bin_t;
+  typedef logic [LockPeriodWidth-1:0] lock_phase_t;
+
+  typedef struct packed {
+    logic [LockPeriodWidth-1:0] bit_period;  // 1 to 20, 0 disables bit sync
+    logic [LockWindowWidth-1:0] window;      // 0 to 10
+  } lock_chan_cfg_t;
+
+  typedef struct packed {
+    logic signed [LockPliWidth-1:0]  pli_threshold;
+    logic [LockCn0Width-1:0]         cn0_threshold;
+    lock_bin_t                       sync_minimum;
+    lock_bin_t                       sync_margin;
+    logic [LockSlipShiftWidth-1:0]   slip_shift;
+    logic [LockBitCountWidth-1:0]    record_bits;   // 1 to 64
+  } lock_cfg_t;
+
+  // 64-bit running sum with the carry out of the low word held back
+  typedef struct packed {
+    logic [31:0] high;
+    logic        carry;
+    logic [31:0] low;
+  } lock_sum_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      gap;
+    logic      overflow;
+    logic      overrun;
+    logic      blanked;
+  } lock_rec_flags_t;
+
+  // per-channel state word
+  typedef struct packed {
+    channel_gen_t                    generation;
+    logic [LockCountWidth-1:0]       window_count;
+    logic [31:0]                     window_start;  // low word of the index
+    lock_sum_t                       sum_prompt;
+    lock_sum_t                       sum_noise;
+    lock_sum_t                       sum_narrow;    // I^2 - Q^2 of prompt
+    lock_phase_t                     phase;         // of the last dump
+    logic                            last_negative;
+    logic                            last_dominant;
+    lock_bin_t [LockBins-1:0]        histogram;
+    lock_phase_t                     leader;
+    lock_bin_t                       leader_count;
+    lock_bin_t                       runner_count;
+    logic                            synced;
+    lock_phase_t                     bit_phase;     // phase of the first dump of a bit
+    lock_phase_t                     close_phase;   // phase of the last dump of a bit
+    logic                            bit_open;
+    logic signed [31:0]              bit_sum;
+    logic [LockRecordBits-1:0]       bits;
+    logic [LockBitCountWidth-1:0]    bit_count;
+    sample_index_t                   first_edge;
+    logic [CodeEpochWidth-1:0]       first_epoch;
+    lock_rec_flags_t                 rec_flags;
+  } lock_state_t;
+
+  // data-bit record before formatting
+  typedef struct packed {
+    channel_t                        channel;
+    channel_gen_t                    generation;
+    lock_rec_flags_t                 flags;
+    band_gen_t                       band_gen;
+    sample_index_t                   first_edge;
+    logic [CodeEpochWidth-1:0]       first_epoch;
+    logic [LockRecordBits-1:0]       bits;
+    logic [LockBitCountWidth-1:0]    count;
+    logic [LockPeriodWidth-1:0]      bit_period;
+  } lock_bits_t;
+
+  // one dump reduced to what the state update needs
+  typedef struct packed {
+    channel_t                        channel;
+    channel_gen_t                    generation;
+    sample_index_t                   index;
+    logic [CodeEpochWidth-1:0]       code_epoch;
+    dump_flags_t                     flags;
+    lock_chan_cfg_t                  cfg;
+    logic                            negative;      // prompt I below zero
+    logic                            dominant;        // prompt I dominates prompt Q
+    logic signed [25:0]              bit_term;      // prompt I >>> 6
+    logic [63:0]                     prompt_term;
+    logic [63:0]                     noise_term;
+    logic [63:0]                     narrow_term;   // signed
+  } lock_term_t;
+
+  // sums of a completed window
+  typedef struct packed {
+    lock_sum_t                       prompt;
+    lock_sum_t                       noise;
+    lock_sum_t                       narrow;
+    logic [31:0]                     span;          // samples covered
+    logic [LockWindowWidth-1:0]      window;
+  } lock_window_t;
+
+  // outcome of one dump, in dump order
+  typedef struct packed {
+    channel_t                        channel;
+    channel_gen_t                    generation;
+    logic                            restart;       // state restarted at this dump
+    logic                            window_end;    // estimates below are new
+    logic [LockCn0Width-1:0]         cn0;
+    logic signed [LockPliWidth-1:0]  pli;
+    logic                            lock;          // both thresholds met
+    logic                            sync;          // bit sync declared here
+    lock_phase_t                     bit_phase;
+    logic                            slip;
+    logic                            record;        // a data-bit record left
+  } lock_result_t;
+
+  // per-channel status shown in the registers
+  typedef struct packed {
+    channel_gen_t                    generation;
+    logic [7:0]                      windows;       // completed since the restart, wraps
+    lock_phase_t                     bit_phase;
+    logic                            estimate;      // a window completed since the restart
+    logic                            synced;
+    logic                            locked;
+    logic [LockCn0Width-1:0]         cn0;
+    logic signed [LockPliWidth-1:0]  pli;
+  } lock_chan_status_t;
+
   // record rings and command queue (nen_dma)
   localparam int unsigned RingPtrWidth = 32;  // byte offset within a ring
   localparam int unsigned RingSizeLog2Width = 5;
