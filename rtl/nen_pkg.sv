@@ -882,8 +882,8 @@ package nen_pkg;
   localparam int unsigned LockBinWidth = 8;
   localparam int unsigned LockPeriodWidth = 5;  // dumps per data bit, 0 is none
   localparam int unsigned LockWindowWidth = 4;  // log2 of dumps per window
-  localparam int unsigned LockWindowMax = 10;
-  localparam int unsigned LockCountWidth = 10;  // dumps into the window
+  localparam int unsigned LockWindowMax = 12;
+  localparam int unsigned LockCountWidth = 12;  // dumps into the window
   localparam int unsigned LockRecordBits = 64;  // most bits in one record
   localparam int unsigned LockBitCountWidth = 7;
   localparam int unsigned LockLogWidth = 14;  // log2 in 2^-8, inputs below 2^64

@@ -48,7 +48,7 @@ module nen_lock_regs
   localparam logic [AddrWidth-1:0] ChannelPage = 16'h0200;
 
   localparam logic [31:0] IdValue = 32'h4E4C_434B;  // "NLCK"
-  localparam lock_chan_cfg_t ChanCfgReset = '{bit_period: 5'd20, window: 4'd10};
+  localparam lock_chan_cfg_t ChanCfgReset = '{bit_period: 5'd20, window: 4'd12};
   localparam lock_cfg_t CfgReset = '{
       pli_threshold: 16'sh4000,
       cn0_threshold: 16'h1A00,
