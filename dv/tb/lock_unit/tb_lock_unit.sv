@@ -57,6 +57,7 @@ module tb_lock_unit;
   localparam int unsigned FastWindow = 12;  // 1 ms integrations
   localparam int unsigned SlowWindow = 9;  // 20 ms integrations
   localparam int unsigned Windows = 3;
+  localparam int unsigned ResultLatency = 15;  // cycles from taking a dump to its result
 
   // register offsets
   localparam logic [31:0] RegId = 32'h000;
@@ -133,6 +134,7 @@ module tb_lock_unit;
     int channel;
     int generation;
     int result[9];
+    longint accepted;  // cycle of the rising edge that took the dump
   } expect_t;
 
   typedef struct {
@@ -165,6 +167,7 @@ module tb_lock_unit;
   bit loss_flag[Channels];
   bit sync_flag[Channels];
   bit slip_flag[Channels];
+  int slip_count[Channels];
 
   // record port: probability of taking the record offered, in percent
   int take_percent = 50;
@@ -190,6 +193,14 @@ module tb_lock_unit;
         if (expected.size() == 0)
           fail($sformatf("result of channel %0d with nothing expected", r.channel));
         e = expected.pop_front();
+        if (longint'(cycle) - e.accepted != longint'(ResultLatency)) begin
+          fail($sformatf(
+               "result of channel %0d %0d cycles after its dump, %0d expected",
+               r.channel,
+               longint'(cycle) - e.accepted,
+               ResultLatency
+               ));
+        end
         if (int'(r.channel) != e.channel || int'(r.generation) != (e.generation & 255) ||
             int'(r.restart) != e.result[0] || int'(r.window_end) != e.result[1] ||
             int'(r.cn0) != e.result[2] || int'(r.pli) != e.result[3] || int'(r.lock) != e.result[4] ||
@@ -218,6 +229,7 @@ module tb_lock_unit;
         if (r.slip) begin
           slips_seen++;
           slip_flag[e.channel] = 1'b1;
+          slip_count[e.channel]++;
         end
         if (r.window_end) begin
           real error;
@@ -358,6 +370,7 @@ module tb_lock_unit;
                      flags_word(d), acc, e.result, words);
     e.channel = int'(d.channel);
     e.generation = int'(d.generation);
+    e.accepted = longint'(cycle) + 1;
     expected.push_back(e);
     if (e.result[8] != 0) begin
       record_expect_t r;
@@ -537,6 +550,11 @@ module tb_lock_unit;
     if (bit_checks < 1000) fail($sformatf("only %0d bits checked", bit_checks));
 
     if (slips_seen == 0 || !slip_flag[slip_channel]) fail("the half-cycle slip was not flagged");
+    for (int l = 0; l < Levels; l++) begin
+      $display("lock_unit: slips flagged at %.0f dB-Hz, 1 ms: %0d %0d %0d, 20 ms: %0d %0d %0d",
+               levels[l], slip_count[l], slip_count[5+l], slip_count[10+l], slip_count[15+l],
+               slip_count[20+l], slip_count[25+l]);
+    end
 
     // estimates, status and sticky flags over the bus
     for (int c = 0; c < 30; c++) begin
@@ -775,6 +793,7 @@ module tb_lock_unit;
                            flags_word(dump), acc, e.result, words);
           e.channel = 7;
           e.generation = int'(dump.generation);
+          e.accepted = longint'(cycle) + 1;
           expected.push_back(e);
           dump_done = 1;
         end
@@ -794,7 +813,7 @@ module tb_lock_unit;
     drain();
 
     $display(
-        "lock_unit: %0d results, %0d records, %0d syncs, %0d slips, %0d losses, %0d checks, %0d cycles",
+        "lock_unit: %0d window results, %0d records, %0d syncs, %0d slips, %0d losses, %0d checks, %0d cycles",
         window_results, records_seen, syncs_seen, slips_seen, losses_seen, checks, cycle);
     $display("PASS");
     $finish;
