@@ -57,7 +57,7 @@ module tb_lock_unit;
   localparam int unsigned FastWindow = 12;  // 1 ms integrations
   localparam int unsigned SlowWindow = 9;  // 20 ms integrations
   localparam int unsigned Windows = 3;
-  localparam int unsigned ResultLatency = 15;  // cycles from taking a dump to its result
+  localparam int unsigned ResultLatency = 15;  // rising edges after the one that takes a dump
 
   // register offsets
   localparam logic [31:0] RegId = 32'h000;
@@ -172,6 +172,7 @@ module tb_lock_unit;
   // record port: probability of taking the record offered, in percent
   int take_percent = 50;
   int take_every = 0;  // when nonzero, take only in every n-th cycle
+  int longest_low = 0;
 
   function automatic void fail(string message);
     $fatal(1, "lock_unit: %s", message);
@@ -700,6 +701,7 @@ module tb_lock_unit;
           @(negedge clk);
           if (!dump_ready && rst_n) begin
             run++;
+            if (run > longest_low) longest_low = run;
             if (run > 4)
               fail($sformatf("dump_ready low %0d cycles with a record taken every 4", run));
           end else begin
@@ -710,6 +712,8 @@ module tb_lock_unit;
     join
     take_every = 0;
     drain();
+    if (longest_low == 0) fail("ready never dropped with the record port slowed");
+    $display("lock_unit: records taken every 4 cycles, longest run of ready low %0d cycles", longest_low);
 
     // RESET IN MID-TRAFFIC
     // Dumps and records are in flight when the reset comes. Nothing is offered or accepted in
