@@ -27,8 +27,9 @@ Settings
 Each channel has a bit period ``P`` (dumps per data bit, 1 to 20, 0 for none) and a window ``k`` (2^k dumps per
 estimate, 0 to 12). The unit has a C/N0 threshold ``Tc`` (2^-8 dB-Hz), a phase lock threshold ``Tp`` (signed,
 2^-15), a sync minimum ``Sm``, a sync margin ``Sg``, a slip shift ``h`` (0 to 3) and the bits per record ``R`` (1
-to 64). A dump is processed with the settings in force when it is taken, so a channel's ``P`` and ``k`` should only
-change ahead of a commit that restarts it.
+to 64). A dump takes its channel's ``P`` and ``k`` when it is taken, and each unit-wide setting when it passes the
+stage that uses it, so a change of a unit-wide setting can reach dumps already in flight. A channel's ``P`` and ``k``
+should only change ahead of a commit that restarts it.
 
 Terms of a dump
 ~~~~~~~~~~~~~~~
@@ -147,7 +148,7 @@ Bit extraction uses the state before the dump, so it begins with the dump after 
 closing phase ends a bit. The bit sum ``Sb`` (32 bits) gains ``b`` at every dump of an open bit.
 
 * At the closing phase, with ``total = Sb + b``: if a bit is open, bit ``(total < 0)`` is stored at position
-  ``count`` of the record and ``count`` grows by one. When ``count`` reaches ``R`` the record leaves. The next bit
+  ``count`` of the record and ``count`` grows by one. When ``count`` reaches or passes ``R`` the record leaves. The next bit
   then opens with ``Sb = 0``. When ``count`` is 0 after this step (a record has just left, or this is the first
   closing phase after sync), the next record's first edge is the dump's index, its code epoch is the dump's code
   epoch and its flags restart as valid.

@@ -183,6 +183,17 @@ module tb_lock_unit;
     if (cycle > Watchdog) fail("watchdog expired");
   end
 
+  // both bypass paths of the state RAM
+  int bypass_write = 0;
+  int bypass_late = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_core.term_valid) begin
+      if (u_dut.u_core.hit_write) bypass_write++;
+      else if (u_dut.u_core.hit_late) bypass_late++;
+    end
+  end
+
   // Results and records are sampled at the falling bit_edge, where every output is settled.
   initial
     forever begin
@@ -637,6 +648,11 @@ module tb_lock_unit;
     end
     gap_percent = 20;
     drain();
+    if (bypass_write == 0 || bypass_late == 0) begin
+      fail($sformatf("bypass paths taken %0d and %0d times", bypass_write, bypass_late));
+    end
+    $display("lock_unit: state from the write stage %0d times, from the stage after it %0d times",
+             bypass_write, bypass_late);
 
     // 72 CHANNELS DUMPING IN ONE MILLISECOND
     // Every channel is made to produce a record at every dump (bit period 1, one bit per record,
