@@ -19,7 +19,7 @@ module nen_lock_front
   localparam int unsigned ValueWidth = 16;
   localparam int unsigned SquareWidth = 2 * ValueWidth;
   localparam int unsigned ShiftWidth = 5;
-  localparam int unsigned TermShiftWidth = 7;  // signed, -12 to +30
+  localparam int unsigned TermShiftWidth = 7;  // signed, -14 to +30
   localparam int unsigned DominantWidth = AccWidth + 4;
   localparam int unsigned Stages = 6;
 
@@ -96,6 +96,7 @@ module nen_lock_front
   end
 
   // STAGE 2, COMMON SHIFT AND SIGN TESTS
+  logic [AccWidth-2:0] magnitudes[4];
   logic [AccWidth-2:0] combined;
   logic [ShiftWidth-1:0] length;
   logic [DominantWidth-1:0] quadrature_scaled;
@@ -104,23 +105,19 @@ module nen_lock_front
   logic negative2_q;
   logic dominant2_q;
 
-  assign combined = magnitude(
-      raw_q[0]
-  ) | magnitude(
-      raw_q[1]
-  ) | magnitude(
-      raw_q[2]
-  ) | magnitude(
-      raw_q[3]
-  );
+  for (genvar j = 0; j < 4; j++) begin : g_magnitude
+    assign magnitudes[j] = magnitude(raw_q[j]);
+  end
+
+  assign combined = magnitudes[0] | magnitudes[1] | magnitudes[2] | magnitudes[3];
   assign length = bit_length(combined);
-  assign quadrature_scaled = DominantWidth'(magnitude(raw_q[1])) << slip_shift_q;
+  assign quadrature_scaled = DominantWidth'(magnitudes[1]) << slip_shift_q;
 
   always_ff @(posedge clk_i) begin
     raw2_q <= raw_q;
     shift2_q <= (length > ShiftWidth'(ValueWidth - 1)) ? length - ShiftWidth'(ValueWidth - 1) : '0;
     negative2_q <= raw_q[0][AccWidth-1];
-    dominant2_q <= DominantWidth'(magnitude(raw_q[0])) >= quadrature_scaled;
+    dominant2_q <= DominantWidth'(magnitudes[0]) >= quadrature_scaled;
   end
 
   // STAGE 3, NORMALIZED VALUES
@@ -167,16 +164,17 @@ module nen_lock_front
   logic negative5_q;
   logic dominant5_q;
   logic signed [25:0] bit_term5_q;
+  logic signed [TermShiftWidth-1:0] double_shift;
+  logic signed [TermShiftWidth-1:0] window_shift;
+
+  assign double_shift = $signed({1'b0, shift4_q, 1'b0});
+  assign window_shift = $signed(TermShiftWidth'(meta_q[3].cfg.window));
 
   always_ff @(posedge clk_i) begin
     prompt5_q <= $unsigned(square4_q[0]) + $unsigned(square4_q[1]);
     noise5_q <= $unsigned(square4_q[2]) + $unsigned(square4_q[3]);
     narrow5_q <= square4_q[0] - square4_q[1];
-    place5_q <= $signed(
-        {1'b0, shift4_q, 1'b0}
-    ) - $signed(
-        TermShiftWidth'(meta_q[3].cfg.window)
-    ) - TermShiftWidth'(2);
+    place5_q <= double_shift - window_shift - TermShiftWidth'(2);
     negative5_q <= negative4_q;
     dominant5_q <= dominant4_q;
     bit_term5_q <= bit_term4_q;
