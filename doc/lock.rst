@@ -76,8 +76,8 @@ Logarithm
 
 For ``x > 0`` below 2^64, with ``e = bitlen(x) - 1`` and ``f`` the six bits below the leading one
 (``f = floor(x * 2^(6 - e)) - 64``), ``L(x) = 256 e + LOG[f]`` with
-``LOG[f] = round(256 log2(1 + (f + 0.5) / 64))``. ``L`` is log2 in units of 2^-8. Its error is below 0.006, which is
-0.02 dB.
+``LOG[f] = round(256 log2(1 + (f + 0.5) / 64))``. ``L`` is log2 in units of 2^-8. Its error is below 0.013, which is
+0.04 dB, and the C/N0 estimate takes three of them.
 
 .. list-table::
    :header-rows: 1
@@ -172,8 +172,8 @@ C/N0 accuracy
 The specification promises C/N0 within 1 dB from 30 to 50 dB-Hz in every window of 4,096 dumps at 1 ms integrations
 (``k = 12``, 4.1 s) and of 512 dumps at 20 ms integrations (``k = 9``, 10.2 s). The first estimate arrives one window
 after the restart dump, so that is the settling time. Shorter windows can be set, but the spread grows as
-``1 / sqrt(2^k)``. At 20 ms the noise-tap power sets it (one standard deviation is about 0.2 dB at 512 dumps), and
-at 1 ms and 30 dB-Hz the prompt power adds about as much again.
+``1 / sqrt(2^k)``. At 20 ms the noise-tap power sets it (one standard deviation is about 0.2 dB at 512 dumps). At
+1 ms and 30 dB-Hz the noise in the prompt power dominates, and the spread is about 0.2 dB at 4,096 dumps.
 
 The noise tap must sit at an autocorrelation null and see the same samples as the prompt, so that its noise power
 equals the prompt's. The sample rate is taken as 48 MS/s, and 100 ppm changes the estimate by 0.0004 dB.
@@ -459,8 +459,8 @@ samples per dump, so ``C/N0 = A^2 / (2 sigma^2 T)``. Data bits change at 50 bit/
        record bit-exact against the model, with the outcome presented exactly in stage 16. 15 channels at 1 ms and
        15 at 20 ms, three at each of 30, 35, 40, 45 and 50 dB-Hz with random damaged dumps: every window's C/N0 within
        1 dB of the set value and every channel locked, bit sync with every extracted bit equal to the generated bit,
-       a half-cycle slip inside a bit flagged. Then the signal leaves ten channels, which must lose lock in the next
-       window, and a restarted channel locks again; sticky bits, enables and the interrupt over the bus. Random dumps of
+       a half-cycle slip inside a bit flagged. Then the signal leaves ten channels, which must lose lock in the first
+       window without signal, and a restarted channel locks again; sticky bits, enables and the interrupt over the bus. Random dumps of
        three channels back to back (both bypass paths). 72 channels each producing a record at every dump, dumping back
        to back four times with ready never low, and the record port taking one record every fourth cycle with ready
        low at most 4 cycles at a time. A reset with dumps and records in flight, every output low in reset, and a

@@ -168,6 +168,8 @@ module tb_lock_unit;
   bit sync_flag[Channels];
   bit slip_flag[Channels];
   int slip_count[Channels];
+  bit signal_gone[Channels];
+  int gone_windows[Channels];
 
   // record port: probability of taking the record offered, in percent
   int take_percent = 50;
@@ -266,6 +268,13 @@ module tb_lock_unit;
                    ));
             end
             cn0_checks++;
+          end
+          if (signal_gone[e.channel]) begin
+            gone_windows[e.channel]++;
+            if (gone_windows[e.channel] == 1 && r.lock) begin
+              fail($sformatf("channel %0d kept lock in the first window without signal", e.channel
+                   ));
+            end
           end
           if (expect_locked[e.channel] && !r.lock) begin
             fail($sformatf(
@@ -602,6 +611,8 @@ module tb_lock_unit;
       synth_signal(15 + l, 0);
       lost[l] = 1'b1;
       lost[15+l] = 1'b1;
+      signal_gone[l] = 1'b1;
+      signal_gone[15+l] = 1'b1;
       check_cn0[l] = 1'b0;
       check_cn0[15+l] = 1'b0;
       check_bits[l] = 1'b0;
@@ -626,6 +637,12 @@ module tb_lock_unit;
       if (!lost[c] && loss_flag[c]) fail($sformatf("channel %0d lost lock", c));
     end
     if (!model_locked[13]) fail("restarted channel 13 did not lock again");
+    for (int c = 0; c < 30; c++) begin
+      if (lost[c] && gone_windows[c] != 2) begin
+        fail($sformatf("channel %0d: %0d windows without signal", c, gone_windows[c]));
+      end
+      signal_gone[c] = 1'b0;
+    end
     check_flags();
     rd_check(RegChanStatus + 4 * 13, {8'b0, 8'(generation[13]), 8'd2, 8'h7}, 32'hffff_ff07);
     if (locked[4:0] != 5'b0 || locked[19:15] != 5'b0 || !locked[13])
@@ -729,7 +746,8 @@ module tb_lock_unit;
     take_every = 0;
     drain();
     if (longest_low == 0) fail("ready never dropped with the record port slowed");
-    $display("lock_unit: records taken every 4 cycles, longest run of ready low %0d cycles", longest_low);
+    $display("lock_unit: records taken every 4 cycles, longest run of ready low %0d cycles",
+             longest_low);
 
     // RESET IN MID-TRAFFIC
     // Dumps and records are in flight when the reset comes. Nothing is offered or accepted in
