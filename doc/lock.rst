@@ -148,10 +148,10 @@ Bit extraction uses the state before the dump, so it begins with the dump after 
 closing phase ends a bit. The bit sum ``Sb`` (32 bits) gains ``b`` at every dump of an open bit.
 
 * At the closing phase, with ``total = Sb + b``: if a bit is open, bit ``(total < 0)`` is stored at position
-  ``count`` of the record and ``count`` grows by one. When ``count`` reaches or passes ``R`` the record leaves. The next bit
-  then opens with ``Sb = 0``. When ``count`` is 0 after this step (a record has just left, or this is the first
-  closing phase after sync), the next record's first edge is the dump's index, its code epoch is the dump's code
-  epoch and its flags restart as valid.
+  ``count`` of the record and ``count`` grows by one. When ``count`` reaches or passes ``R`` the record leaves.
+  The next bit then opens with ``Sb = 0``. When ``count`` is 0 after this step (a record has just left, or this is
+  the first closing phase after sync), the next record's first edge is the dump's index, its code epoch is the
+  dump's code epoch and its flags restart as valid.
 * At any other phase with a bit open, ``Sb`` becomes ``Sb + b``.
 
 The flags of a record combine every dump after its first edge up to the dump that ends its last bit: valid is the AND
@@ -201,7 +201,7 @@ interface document, and beats 2 and 3 are zero.
      - 1 for channels 36 to 71, band generation of the dump that ended the last bit
    * - bit count
      - beat 0, 55:48
-     - bits in the record, ``R``
+     - bits in the record, ``R`` unless it changed during the record
    * - channel generation
      - beat 0, 63:56
      - of the track
@@ -460,8 +460,8 @@ samples per dump, so ``C/N0 = A^2 / (2 sigma^2 T)``. Data bits change at 50 bit/
        15 at 20 ms, three at each of 30, 35, 40, 45 and 50 dB-Hz with random damaged dumps: every window's C/N0 within
        1 dB of the set value and every channel locked, bit sync with every extracted bit equal to the generated bit,
        a half-cycle slip inside a bit flagged. Then the signal leaves ten channels, which must lose lock in the first
-       window without signal, and a restarted channel locks again; sticky bits, enables and the interrupt over the bus. Random dumps of
-       three channels back to back (both bypass paths). 72 channels each producing a record at every dump, dumping back
+       window without signal, and a restarted channel locks again. Sticky bits, enables and the interrupt are read
+       over the bus. Random dumps of three channels back to back take both bypass paths. 72 channels each producing a record at every dump, dumping back
        to back four times with ready never low, and the record port taking one record every fourth cycle with ready
        low at most 4 cycles at a time. A reset with dumps and records in flight, every output low in reset, and a
        register read and a dump raised in the first cycle after it.
