@@ -461,9 +461,9 @@ samples per dump, so ``C/N0 = A^2 / (2 sigma^2 T)``. Data bits change at 50 bit/
        1 dB of the set value and every channel locked, bit sync with every extracted bit equal to the generated bit,
        a half-cycle slip inside a bit flagged. Then the signal leaves ten channels, which must lose lock in the first
        window without signal, and a restarted channel locks again. Sticky bits, enables and the interrupt are read
-       over the bus. Random dumps of three channels back to back take both bypass paths. 72 channels each producing a record at every dump, dumping back
-       to back four times with ready never low, and the record port taking one record every fourth cycle with ready
-       low at most 4 cycles at a time. A reset with dumps and records in flight, every output low in reset, and a
+       over the bus. Random dumps of three channels back to back take both bypass paths. 72 channels each producing
+       a record at every dump dump back to back four times with ready never low, and then with the record port
+       taking one record every fourth cycle ready is low at most 4 cycles at a time. A reset with dumps and records in flight, every output low in reset, and a
        register read and a dump raised in the first cycle after it.
    * - ``lock_regs``
      - Every register of ``sw/nen_track_regs.h`` against the RTL: reset value, access type, writable bits, illegal
