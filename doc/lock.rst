@@ -463,8 +463,9 @@ samples per dump, so ``C/N0 = A^2 / (2 sigma^2 T)``. Data bits change at 50 bit/
        window without signal, and a restarted channel locks again. Sticky bits, enables and the interrupt are read
        over the bus. Random dumps of three channels back to back take both bypass paths. 72 channels each producing
        a record at every dump dump back to back four times with ready never low, and then with the record port
-       taking one record every fourth cycle ready is low at most 4 cycles at a time. A reset with dumps and records in flight, every output low in reset, and a
-       register read and a dump raised in the first cycle after it.
+       taking one record every fourth cycle ready is low at most 4 cycles at a time. A reset comes with dumps and
+       records in flight, every output must be low in reset, and a register read and a dump raised in the first
+       cycle after it are served.
    * - ``lock_regs``
      - Every register of ``sw/nen_track_regs.h`` against the RTL: reset value, access type, writable bits, illegal
        values, SLVERR on every unmapped word of the first 2 KB and a sample above, misaligned and partial accesses,
