@@ -1,0 +1,9 @@
+// top: nen_acq_fft
+rtl/common/nen_ram_sp.sv
+rtl/common/nen_ram_1r1w.sv
+rtl/acq/nen_acq_fft_rom.sv
+rtl/acq/nen_acq_fft_slot.sv
+rtl/acq/nen_acq_fft_delay.sv
+rtl/acq/nen_acq_fft_mul.sv
+rtl/acq/nen_acq_fft_stage.sv
+rtl/acq/nen_acq_fft.sv
