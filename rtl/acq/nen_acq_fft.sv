@@ -99,27 +99,57 @@ module nen_acq_fft #(
   localparam int unsigned CountWidth = $clog2(latency(MaxLog2) + 1);
 
   // Slot counters wait between streams at the position their element sees at the first step of
-  // the next stream, which is minus the element's offset.
-  function automatic slot_t stage_reload(int unsigned stage, logic [3:0] log2n);
+  // the next stream, minus the element's offset. The twiddle address of a multiplier runs three
+  // advances ahead of its data. Tables hold one value per size, smallest first.
+  localparam int unsigned Sizes = MaxLog2 - MinLog2 + 1;
+
+  typedef logic [Sizes-1:0][SlotWidth-1:0] reload_table_t;
+  typedef logic [Sizes-1:0][CountWidth-1:0] latency_table_t;
+
+  function automatic reload_table_t stage_reloads(int unsigned stage);
+    reload_table_t table_value;
+    for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
+      table_value[l-MinLog2] = slot_t'(-(stage_offset(stage, l) + 1));
+    end
+    return table_value;
+  endfunction
+
+  function automatic reload_table_t mul_reloads(int unsigned stage);
+    reload_table_t table_value;
+    for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
+      table_value[l-MinLog2] = slot_t'(1 - mul_offset(stage, l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic reload_table_t out_reloads();
+    reload_table_t table_value;
+    for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
+      table_value[l-MinLog2] = slot_t'(-latency(l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic latency_table_t latencies();
+    latency_table_t table_value;
+    for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
+      table_value[l-MinLog2] = CountWidth'(latency(l));
+    end
+    return table_value;
+  endfunction
+
+  function automatic slot_t pick_reload(reload_table_t table_value, logic [3:0] log2n);
     slot_t reload = '0;
     for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
       if (log2n == 4'(l)) begin
-        reload = slot_t'(-(stage_offset(stage, l) + 1));
+        reload = table_value[l-MinLog2];
       end
     end
     return reload;
   endfunction
 
-  // The twiddle address runs three advances ahead of the multiplier's data.
-  function automatic slot_t mul_reload(int unsigned stage, logic [3:0] log2n);
-    slot_t reload = '0;
-    for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
-      if (log2n == 4'(l)) begin
-        reload = slot_t'(1 - mul_offset(stage, l));
-      end
-    end
-    return reload;
-  endfunction
+  localparam reload_table_t OutReloads = out_reloads();
+  localparam latency_table_t Latencies = latencies();
 
   // CONTROL
   logic running_q;  // a data point is inside
@@ -139,16 +169,14 @@ module nen_acq_fft #(
 
   always_comb begin
     size_latency = '0;
-    out_reload   = '0;
     for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
       if (size_q == 4'(l)) begin
-        size_latency = CountWidth'(latency(l));
-      end
-      if (log2_points_i == 4'(l)) begin
-        out_reload = slot_t'(-latency(l));
+        size_latency = Latencies[l-MinLog2];
       end
     end
   end
+
+  assign out_reload = pick_reload(OutReloads, log2_points_i);
 
   assign enter = advance_i && data_i && !running_q;
   assign step = advance_i && (running_q || data_i);
@@ -206,6 +234,8 @@ module nen_acq_fft #(
   // PIPELINE
   for (genvar i = 0; i < Stages; i++) begin : g_stage
     localparam bit Mul = has_mul(i);
+    localparam reload_table_t StageReloads = stage_reloads(i);
+    localparam reload_table_t MulReloads = Mul ? mul_reloads(i) : '0;
 
     rail_t bf_in_re;
     rail_t bf_in_im;
@@ -223,7 +253,7 @@ module nen_acq_fft #(
           .rst_ni   (rst_ni),
           .step_i   (step),
           .running_i(running_q),
-          .reload_i (mul_reload(i, log2_points_i)),
+          .reload_i (pick_reload(MulReloads, log2_points_i)),
           .size_i   (size_q),
           .in_re_i  (link_re[i]),
           .in_im_i  (link_im[i]),
@@ -245,7 +275,7 @@ module nen_acq_fft #(
         .rst_ni   (rst_ni),
         .step_i   (step),
         .running_i(running_q),
-        .reload_i (stage_reload(i, log2_points_i)),
+        .reload_i (pick_reload(StageReloads, log2_points_i)),
         .size_i   (size_q),
         .in_re_i  (bf_in_re),
         .in_im_i  (bf_in_im),
@@ -265,7 +295,7 @@ module nen_acq_fft #(
           .rst_ni   (rst_ni),
           .step_i   (step),
           .running_i(running_q),
-          .reload_i (mul_reload(i, log2_points_i)),
+          .reload_i (pick_reload(MulReloads, log2_points_i)),
           .size_i   (size_q),
           .in_re_i  (bf_out_re),
           .in_im_i  (bf_out_im),
@@ -335,6 +365,24 @@ module nen_acq_fft #(
 
   DrainBounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ending_q && running_q |-> drain_q < size_latency);
+
+  // Streams are whole blocks.
+  slot_t taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (enter) begin
+      taken_q <= slot_t'(1);
+    end else if (advance_i && data_i) begin
+      taken_q <= taken_q + 1'b1;
+    end
+  end
+
+  StreamEndsOnBlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && !data_i && running_q && !ending_q |->
+      (taken_q & ~({SlotWidth{1'b1}} << size_q)) == '0);
 
   OutputPulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_first_q |-> out_valid_q);

@@ -96,42 +96,24 @@ module nen_acq_fft_mul #(
   end
 
   // TWIDDLE SIGNS
-  // Quadrant q turns (c, s) by q quarter turns, and the forward twiddle is (c, -s).
-  twiddle_t cos_pos;
-  twiddle_t sin_pos;
-  twiddle_t tw_cos;
-  twiddle_t tw_sin;
+  // Quadrant q turns (c, s) by q quarter turns: cos takes -s, -c, +s and sin takes +c, -s, -c for
+  // q = 1, 2, 3. The forward twiddle is (c, -s), so each rail needs one magnitude and one sign.
+  twiddle_t re_magnitude;
+  twiddle_t im_magnitude;
+  logic re_negative;
+  logic im_negative;
   twiddle_t tw_re_q;
   twiddle_t tw_im_q;
 
-  assign cos_pos = TwiddleWidth'(cos_q);
-  assign sin_pos = TwiddleWidth'(sin_q);
-
-  always_comb begin
-    unique case (quadrant_q)
-      2'd0: begin
-        tw_cos = cos_pos;
-        tw_sin = sin_pos;
-      end
-      2'd1: begin
-        tw_cos = -sin_pos;
-        tw_sin = cos_pos;
-      end
-      2'd2: begin
-        tw_cos = -cos_pos;
-        tw_sin = -sin_pos;
-      end
-      default: begin
-        tw_cos = sin_pos;
-        tw_sin = -cos_pos;
-      end
-    endcase
-  end
+  assign re_magnitude = TwiddleWidth'(quadrant_q[0] ? sin_q : cos_q);
+  assign im_magnitude = TwiddleWidth'(quadrant_q[0] ? cos_q : sin_q);
+  assign re_negative  = quadrant_q[0] ^ quadrant_q[1];
+  assign im_negative  = quadrant_q[1] ^ !Inverse;
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      tw_re_q <= tw_cos;
-      tw_im_q <= Inverse ? tw_sin : -tw_sin;
+      tw_re_q <= re_negative ? -re_magnitude : re_magnitude;
+      tw_im_q <= im_negative ? -im_magnitude : im_magnitude;
     end
   end
 
