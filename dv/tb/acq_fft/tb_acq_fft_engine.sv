@@ -105,6 +105,7 @@ module tb_acq_fft_engine #(
   bit job_latency_seen;
   int checked;
   int firsts;
+  int handovers;  // jobs whose first point entered with the last output of the job before
   int latency[MaxLog2+1];
 
   function automatic void fail(string message);
@@ -156,6 +157,9 @@ module tb_acq_fft_engine #(
           if (data) begin
             if (sent == received && !idle) begin
               fail("data entered while a stream drains");
+            end
+            if (sent == received && out_valid) begin
+              handovers++;
             end
             if (sent == received) begin
               job_start = advances;
@@ -272,8 +276,11 @@ module tb_acq_fft_engine #(
     end
   endtask
 
-  // One job: blocks back to back, then flush points until idle_o.
-  task automatic run_job(int unsigned log2n, int unsigned blocks, int pattern);
+  // One job: blocks back to back, then flush points until idle_o. With back_to_back the next
+  // job may start in the cycle idle_o rises, and any output missing from this job shows up as
+  // a mismatch there or in the final check.
+  task automatic run_job(int unsigned log2n, int unsigned blocks, int pattern,
+                         bit back_to_back = 1'b0);
     int unsigned n = 2 ** log2n;
     for (int unsigned b = 0; b < blocks; b++) begin
       int block_pattern = (pattern < 0) ? int'(below(Patterns)) : pattern;
@@ -289,10 +296,10 @@ module tb_acq_fft_engine #(
         @(negedge clk);
       end
     end
-    flush();
+    flush(back_to_back);
   endtask
 
-  task automatic flush();
+  task automatic flush(bit back_to_back = 1'b0);
     while (!idle) begin
       pause();
       advance = 1'b1;
@@ -300,6 +307,9 @@ module tb_acq_fft_engine #(
       in_re = DataWidth'(rand32());
       in_im = DataWidth'(rand32());
       @(negedge clk);
+    end
+    if (back_to_back) begin
+      return;
     end
     // The last point leaves in the cycle idle_o rises and is checked at the next edge.
     advance = 1'b0;
@@ -388,6 +398,12 @@ module tb_acq_fft_engine #(
       idle_cycles(below(20));
     end
 
+    // Jobs that start in the cycle the previous one goes idle, and a long stream
+    for (int unsigned j = 0; j < 4; j++) begin
+      run_job(between(MinLog2, MaxLog2 - 1), 1 + below(2), -1, 1'b1);
+    end
+    run_job(MinLog2, 12, -1);
+
     // Long pauses, random data of every kind
     pause_percent = 2;
     pause_burst   = 200;
@@ -410,7 +426,11 @@ module tb_acq_fft_engine #(
     abort_job(11, 2 * 2048 + 400);
     run_job(11, 2, -1);
 
-    $display("acq_fft %s: %0d points checked in %0d blocks", Name, checked, firsts);
+    if (handovers == 0) begin
+      fail("no job started in the cycle of the last output before it");
+    end
+    $display("acq_fft %s: %0d points checked in %0d blocks, %0d jobs started at the last output",
+             Name, checked, firsts, handovers);
     for (int unsigned l = MinLog2; l <= MaxLog2; l++) begin
       $display("acq_fft %s: latency at N = %0d is %0d advances", Name, 2 ** l, latency[l]);
     end
