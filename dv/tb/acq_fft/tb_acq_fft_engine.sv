@@ -17,6 +17,21 @@ module tb_acq_fft_engine #(
   localparam int unsigned ExtraLatency = 43;  // latency is N + 43 advances
   localparam string Name = Inverse ? "inverse" : "forward";
 
+  import "DPI-C" function void acq_fft_ref_put(
+    input int position,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function int acq_fft_ref_run(
+    input int inverse,
+    input int log2n
+  );
+  import "DPI-C" function void acq_fft_ref_get(
+    input  int position,
+    output int re,
+    output int im
+  );
+
   // Input patterns
   localparam int PatternSmall = 0;  // Q2 samples of the carrier wipe, |x| <= 46
   localparam int PatternBounded = 1;  // largest random values that cannot leave the rail
@@ -246,12 +261,13 @@ module tb_acq_fft_engine #(
     end
   endfunction
 
-  // Expected stream of one block from the C model
+  // Expected stream of one block from the C model, which must agree with the second reference
   task automatic expect_block(int unsigned log2n, int pattern);
     int unsigned n = 2 ** log2n;
     int wraps;
     for (int unsigned p = 0; p < n; p++) begin
       nen_acq_dpi_fft_put(int'(p), block_re[p], block_im[p]);
+      acq_fft_ref_put(int'(p), block_re[p], block_im[p]);
     end
     wraps = nen_acq_dpi_fft_run(int'(Inverse), int'(log2n));
     if (wraps < 0) begin
@@ -260,9 +276,26 @@ module tb_acq_fft_engine #(
     if (wraps != 0 && pattern != PatternFull && pattern != PatternExtreme) begin
       fail($sformatf("pattern %0d left the rail %0d times in the model", pattern, wraps));
     end
+    if (acq_fft_ref_run(int'(Inverse), int'(log2n)) != 0) begin
+      fail("second reference refused the size");
+    end
     for (int unsigned p = 0; p < n; p++) begin
       point_t e;
+      int second_re;
+      int second_im;
       nen_acq_dpi_fft_get(int'(p), e.re, e.im);
+      acq_fft_ref_get(int'(p), second_re, second_im);
+      if (e.re != second_re || e.im != second_im) begin
+        fail($sformatf(
+             "model gives (%0d, %0d) at %0d of N = %0d, second reference (%0d, %0d)",
+             e.re,
+             e.im,
+             p,
+             n,
+             second_re,
+             second_im
+             ));
+      end
       e.first = (p == 0);
       expected.push_back(e);
     end
