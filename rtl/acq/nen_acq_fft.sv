@@ -98,9 +98,9 @@ module nen_acq_fft #(
 
   localparam int unsigned CountWidth = $clog2(latency(MaxLog2) + 1);
 
-  // Slot counters wait between streams at the position their element sees at the first step of
-  // the next stream, minus the element's offset. The twiddle address of a multiplier runs three
-  // advances ahead of its data. Tables hold one value per size, smallest first.
+  // Between streams a slot counter holds the block position its element sees at the first step
+  // of the next stream, which is minus the element's offset. The twiddle address of a multiplier
+  // runs three advances ahead of its data. Tables hold one value per size, smallest first.
   localparam int unsigned Sizes = MaxLog2 - MinLog2 + 1;
 
   typedef logic [Sizes-1:0][SlotWidth-1:0] reload_table_t;
