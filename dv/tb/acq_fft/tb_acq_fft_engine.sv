@@ -404,7 +404,11 @@ module tb_acq_fft_engine #(
   // ==========================================================================
 
   initial begin
-    done = 1'b0;
+    // The reset falls after time zero, so the asynchronous reset acts before the first edge
+    // whatever the random initial state.
+    done  = 1'b0;
+    rst_n = 1'b1;
+    #0.5;
     rst_n = 1'b0;
     advance = 1'b0;
     data = 1'b0;
