@@ -36,7 +36,8 @@ module nen_acq_fft_mul #(
   typedef logic signed [ProductWidth-1:0] product_t;
 
   // TWIDDLE ADDRESS
-  // The address pipeline runs three steps ahead of the data, see reload_i of the instance.
+  // The address pipeline runs three steps ahead of the data, so reload_i is three positions
+  // past the one of the data register.
   logic [SlotWidth-1:0] slot;
   logic [SlotWidth-1:0] position;
   logic [IndexWidth-1:0] index;
