@@ -305,16 +305,37 @@ Passes
 ------
 
 The scheduler dispatches a pass with the context's cursor, the next sample the context has to process, and
-``resume`` set when its previous pass stopped at a dump. The lane takes a dispatch whenever its loader is free and no
-commit is waiting. It reads the context from the context RAM, hands it to the datapath when the running pass has
+``resume`` set when its previous pass stopped at a dump. The lane takes a dispatch whenever its loader is free, no
+commit is waiting and the offered context is not being started (from the grant of its start commit to its
+``CtxStart``). It reads the context from the context RAM, hands it to the datapath when the running pass has
 ended, and after the pass writes the state back and tops up the chip window.
 
 ``done_o`` follows every accepted dispatch once the writeback is in the context RAM, so the scheduler may dispatch the
 context again from the next cycle on. Its ``block`` and ``offset`` are the new cursor: the first sample of the next
 block after a full pass, or the dump sample n after a scalar or hybrid dump, with ``wait_update`` set. ``stopped`` is
 set when the context was stopped while the pass was in flight, in which case nothing is written back, and when the
-pass read an overrun block. A dispatch of a context that is not enabled is not run and returns ``done_o`` with
-``stopped``.
+pass read an overrun block. A dispatch of a context that is not enabled is not run and returns ``done_o`` with the
+offered block and offset and ``stopped``.
+
+Start commit between offer and acceptance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler holds an offer until the lane takes it, and a commit can be granted in between. A stop makes the offer a
+dispatch of a context that is not enabled, as above. A start moves the context to offset 0 of its start block with
+``resume`` clear, so the offer no longer names the context's position. The lane handles it as follows:
+
+* While the start is written and the chip window filled, the lane does not take the offer. The lane can idle for
+  that time, about 200 cycles.
+* Once ``CtxStart`` is sent the lane takes the offer. When its block, offset and ``resume`` equal the new position
+  (a start at the offered block, offered at offset 0), the pass runs as the first pass of the new track, with the new
+  generation.
+* Otherwise the dispatch is stale. It reads no samples, writes nothing, and returns ``done_o`` with the context's
+  position (the start block, offset 0), ``wait_update`` and ``stopped`` clear. The scheduler then offers the context
+  again from there.
+
+A commit taken in the cycle of the acceptance, or later, waits for the pass like any other commit. The lane testbench
+lands a start or stop commit in every cycle from the offer to the acceptance, 267 cycles with the datapath busy, and
+checks each outcome and every dump against the reference model.
 
 ``event_o`` reports ``CtxStart`` with the start block once a start commit is written, ``CtxStop`` for a stop commit
 and for every enabled context at a time loss, and ``CtxUpdated`` when a loop update is written for a waiting context
@@ -632,9 +653,10 @@ own assertions check the third.
 * Every accepted dispatch returns exactly one ``done``. After a full pass its cursor is offset 0 of the next block.
   After a dump it is the dump sample in the same block, with ``wait_update``. A resumed pass runs to the end of its
   block.
-* A dispatch whose block and offset differ from the context's position in the context RAM, because a start commit came
-  between the offer and the acceptance, or whose context is stopped, reads no samples. Its ``done`` carries the
-  context's position and ``stopped`` set exactly when the context is not enabled.
+* A dispatch whose block, offset or ``resume`` differ from the context's position in the lane, because a start commit
+  came between the offer and the acceptance, or whose context is stopped, reads no samples. Its ``done`` carries the
+  context's position and ``stopped`` set exactly when the context is not enabled. The lane takes no offer of a context
+  whose start is still being written.
 * ``done`` only for a context with a pass in flight, and ``CtxUpdated`` only for a waiting context, in a cycle after
   the ``done`` that set the wait.
 * A ``done`` and an event for the same context in one cycle apply in that order, so the event wins.

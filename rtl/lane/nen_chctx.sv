@@ -295,12 +295,22 @@ module nen_chctx
   /* verilator lint_off UNUSEDSIGNAL */  // a skipped pass reports no resume
   pass_dispatch_t                     skip_pass;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               dispatch_stale;
+  logic                               skip_alive;
+  sample_index_t                      skip_cursor;
   channel_gen_t   [     Contexts-1:0] generation_flat;
   logic                               epoch_open;
   lane_epoch_t                        epoch_open_value;
   logic           [     Contexts-1:0] epoch_pending;
 
   assign dispatch_ctx = dispatch_i.ctx;
+
+  // A start commit granted after the scheduler's offer moves the context away from the offered position.
+  assign dispatch_stale = enabled_q[dispatch_ctx] &&
+      (({dispatch_i.block, dispatch_i.offset} != cursor_q[dispatch_ctx]) ||
+      (dispatch_i.resume != resume_q[dispatch_ctx]));
+  assign skip_alive = enabled_q[skip_pass.ctx];
+  assign skip_cursor = cursor_q[skip_pass.ctx];
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -313,12 +323,13 @@ module nen_chctx
   ) u_load (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .allow_i          (live_q && !commit_valid_q),
+      .allow_i          (live_q && !commit_valid_q && !in_flight_q[dispatch_ctx]),
       .dispatch_valid_i (dispatch_valid_i),
       .dispatch_ready_o (dispatch_ready_o),
       .dispatch_i       (dispatch_i),
       .dispatch_accept_o(dispatch_accept),
       .enabled_i        (enabled_q),
+      .stale_i          (dispatch_stale),
       .generation_i     (generation_flat),
       .ctx_o            (load_ctx),
       .slots_i          ({slot1_q[load_ctx], slot0_q[load_ctx]}),
@@ -605,10 +616,10 @@ module nen_chctx
         done_valid_o <= 1'b1;
         done_o <= '{
             ctx: skip_pass.ctx,
-            block: skip_pass.block,
-            offset: skip_pass.offset,
+            block: skip_alive ? skip_cursor[SampleIndexWidth-1:BlockOffsetWidth] : skip_pass.block,
+            offset: skip_alive ? skip_cursor[BlockOffsetWidth-1:0] : skip_pass.offset,
             wait_update: 1'b0,
-            stopped: 1'b1
+            stopped: !skip_alive
         };
       end
     end
@@ -797,13 +808,11 @@ module nen_chctx
 
   NoDispatchInFlight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_valid_i |-> !in_flight_q[dispatch_ctx]);
+      dispatch_accept |-> !in_flight_q[dispatch_ctx]);
 
-  DispatchAtCursor :
+  NoDispatchWhileWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dispatch_accept && enabled_q[dispatch_ctx] |->
-      {dispatch_i.block, dispatch_i.offset} == cursor_q[dispatch_ctx] &&
-      dispatch_i.resume == resume_q[dispatch_ctx] && !waiting_q[dispatch_ctx]);
+      dispatch_accept && enabled_q[dispatch_ctx] |-> !waiting_q[dispatch_ctx]);
 
   CommitHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

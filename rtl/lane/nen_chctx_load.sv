@@ -13,6 +13,7 @@ module nen_chctx_load
     input pass_dispatch_t dispatch_i,
     output logic dispatch_accept_o,
     input logic [Contexts-1:0] enabled_i,
+    input logic stale_i,  // offered position is no longer the context's
     input channel_gen_t [Contexts-1:0] generation_i,
     // context being loaded
     output context_t ctx_o,
@@ -106,7 +107,7 @@ module nen_chctx_load
       unique case (ld_q)
         LdIdle: begin
           if (accept) begin
-            if (enabled_i[dispatch_i.ctx]) begin
+            if (enabled_i[dispatch_i.ctx] && !stale_i) begin
               ld_q   <= LdRead;
               step_q <= '0;
             end else begin

@@ -470,6 +470,139 @@
     sync(c);
   endtask
 
+  // ==========================================================================
+  // START COMMIT BETWEEN OFFER AND ACCEPTANCE
+  // ==========================================================================
+
+  // Two vector contexts keep the datapath busy, so the offer of a third one is held until the running pass ends. A
+  // commit for the third context lands d cycles after its offer, for d = 0, 1, 2 and on until the lane takes the
+  // offer first three times in a row. A start at another block makes the offer stale (no samples read, done at the
+  // new start), a start at the offered block lets the pass run as the first one of the new track, and a stop turns
+  // the offer into a stopped pass.
+  int unsigned race_inside;
+  int unsigned race_stale;
+  int unsigned race_window;
+
+  task automatic manual_offer(int c, output longint accepted);
+    dispatch.ctx = context_t'(c);
+    dispatch.block = block_num_t'(ctx_cursor[c] / 512);
+    dispatch.offset = block_offset_t'(ctx_cursor[c] % 512);
+    dispatch.resume = ctx_resume[c];
+    dispatch_valid = 1'b1;
+    do @(posedge clk); while (!dispatch_ready);
+    accepted = cycle;
+    if (ctx_enabled[c] && longint'(dispatch.block) * 512 + longint'(dispatch.offset) == ctx_cursor[c])
+      ctx_loaded[c] = 1'b1;
+    ctx_in_flight[c] = 1'b1;
+    ctx_resume[c] = 1'b0;
+    passes[c].push_back('{dispatch_cycle: cycle, start: ctx_cursor[c], stop: -1});
+    @(negedge clk);
+    dispatch_valid = 1'b0;
+  endtask
+
+  task automatic start_race();
+    int fillers[2] = '{2, 6};
+    int victim = 10;
+    int outside_run = 0;
+    longint accepted;
+    chan_cfg_t cfg;
+
+    scheduler_on = 1'b0;
+    publish_lead = 4;
+    publish_interval = 40;
+    while (dispatch_valid) @(negedge clk);
+    manual_dispatch = 1'b1;
+    foreach (fillers[k]) begin
+      cfg = make_cfg(fillers[k], u_ring.published + 1, ModeVector, 63, rate_step(6.0), 1);
+      start_context(fillers[k], cfg);
+    end
+
+    for (int d = 0; outside_run < 3; d++) begin
+      int action = d % 3;
+      longint offered_block;
+      longint start_block;
+      longint committed;
+      longint victim_accepted;
+      longint limit;
+      int unsigned events_before;
+      int unsigned waited = 0;
+      bit in_window;
+
+      if (!ctx_enabled[victim]) begin
+        cfg = make_cfg(victim, u_ring.published, ModeVector, 63, rate_step(5.0), 1);
+        start_context(victim, cfg);
+      end
+
+      // every pass written back and every cursor block published
+      limit = ctx_cursor[victim] / 512;
+      foreach (fillers[k]) if (ctx_cursor[fillers[k]] / 512 > limit) limit = ctx_cursor[fillers[k]] / 512;
+      while (ctx_in_flight[victim] || ctx_in_flight[fillers[0]] || ctx_in_flight[fillers[1]] ||
+             u_ring.published < limit) begin
+        @(negedge clk);
+        check(++waited < 20000, "start race: lane never idle");
+      end
+
+      // the first filler runs, the second waits loaded, and the victim's offer waits behind both
+      @(negedge clk);
+      manual_offer(fillers[0], accepted);
+      manual_offer(fillers[1], accepted);
+      offered_block = ctx_cursor[victim] / 512;
+      if (action == 1) start_block = offered_block;
+      else start_block = (offered_block == u_ring.published) ? u_ring.published - 1 : u_ring.published;
+      cfg = make_cfg(victim, start_block, ModeVector, 63, rate_step(5.0), 1);
+      events_before = ctx_events[victim];
+      fork
+        manual_offer(victim, victim_accepted);
+        begin
+          repeat (d) @(negedge clk);
+          offer_commit_at(victim, (action == 2) ? CommitStop : CommitStart, cfg, committed);
+        end
+      join
+
+      waited = 0;
+      while (ctx_in_flight[victim] || ctx_events[victim] == events_before) begin
+        @(posedge clk);
+        check(++waited < 20000, "start race: victim never settled");
+      end
+      in_window = committed < victim_accepted;
+      if (trace) $display("[%0d] start race d %0d action %0d in window %0d done %0d/%0d stopped %0d", cycle, d, action,
+                          in_window, last_done[victim].block, last_done[victim].offset, last_done[victim].stopped);
+      if (!in_window) begin
+        outside_run++;
+        check(!last_done[victim].stopped && longint'(last_done[victim].block) == offered_block + 1 &&
+              last_done[victim].offset == '0, $sformatf("start race d %0d: offer taken first, done %0d/%0d", d,
+                                                        last_done[victim].block, last_done[victim].offset));
+        continue;
+      end
+      outside_run = 0;
+      race_inside++;
+      race_window = d + 1;
+      case (action)
+        0: begin
+          check(!last_done[victim].stopped && longint'(last_done[victim].block) == start_block &&
+                last_done[victim].offset == '0, $sformatf("start race d %0d: stale offer done %0d/%0d, start %0d", d,
+                                                          last_done[victim].block, last_done[victim].offset,
+                                                          start_block));
+          race_stale++;
+        end
+        1: check(!last_done[victim].stopped && longint'(last_done[victim].block) == start_block + 1 &&
+                 last_done[victim].offset == '0, $sformatf("start race d %0d: offer at the start block, done %0d/%0d",
+                                                           d, last_done[victim].block, last_done[victim].offset));
+        default: check(last_done[victim].stopped, $sformatf("start race d %0d: offer after a stop not stopped", d));
+      endcase
+    end
+
+    $display("start race: commit in %0d cycles of the offer window, %0d stale offers", race_inside, race_stale);
+    check(race_inside == race_window && race_window >= 100,
+          $sformatf("start race: window of %0d cycles, %0d commits inside", race_window, race_inside));
+    manual_dispatch = 1'b0;
+    scheduler_on = 1'b1;
+    stop_context(victim);
+    foreach (fillers[k]) stop_context(fillers[k]);
+    sync(victim);
+    foreach (fillers[k]) sync(fillers[k]);
+  endtask
+
   task automatic run_scenario();
     fork
       epoch_driver();
@@ -480,4 +613,5 @@
     full_lane(80);
     restart_after_time_loss();
     overrun();
+    start_race();
   endtask

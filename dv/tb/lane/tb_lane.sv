@@ -229,6 +229,8 @@ module tb_lane;
   } sent_cmd_t;
 
   chandle      model[Contexts];
+  pass_done_t  last_done[Contexts];
+  int unsigned ctx_events[Contexts];
   bit          ctx_enabled[Contexts];
   longint      ctx_cursor[Contexts];
   bit          ctx_waiting[Contexts];
@@ -504,6 +506,7 @@ module tb_lane;
         automatic work_t w;
         check(ctx_in_flight[c], $sformatf("done for ctx %0d with no pass in flight", c));
         ctx_in_flight[c] = 1'b0;
+        last_done[c] = done;
         if (passes[c].size() > 0) passes[c][$].stop = longint'(done.block) * 512 + longint'(done.offset);
         if (done.stopped) begin
           ctx_enabled[c] = 1'b0;
@@ -527,6 +530,7 @@ module tb_lane;
       if (event_valid) begin
         automatic int c = int'(ctx_event.ctx);
         events_seen++;
+        ctx_events[c]++;
         case (ctx_event.kind)
           CtxStart: begin
             ctx_enabled[c] = 1'b1;
@@ -653,6 +657,7 @@ module tb_lane;
 
   int unsigned dispatch_gap_max = 3;
   bit          scheduler_on = 1'b1;
+  bit          manual_dispatch;           // a scenario drives the dispatch port itself
   longint      hold_block[Contexts];  // a context is not dispatched beyond this block
 
   function automatic int choose_context();
@@ -673,6 +678,7 @@ module tb_lane;
     forever begin
       int c;
       @(negedge clk);
+      if (manual_dispatch) continue;
       dispatch_valid = 1'b0;
       if (!rst_n || !scheduler_on) continue;
       repeat (pick(dispatch_gap_max + 1)) @(negedge clk);
@@ -777,13 +783,24 @@ module tb_lane;
   // A commit taken while its context has a pass in flight acts after that pass is written back, so its work item
   // waits for the pass's done. The decision is made on the falling edge, after every process of the handshake edge.
   task automatic send_commit(int c, commit_action_e action, chan_cfg_t cfg);
-    work_t w = '{kind: WorkStart, done: '0, update: '0, cfg: cfg, pass_start: 0};
     @(negedge clk);
+    offer_commit(c, action, cfg);
+  endtask
+
+  // the same, offered from the current falling edge
+  task automatic offer_commit(int c, commit_action_e action, chan_cfg_t cfg);
+    longint taken;
+    offer_commit_at(c, action, cfg, taken);
+  endtask
+
+  task automatic offer_commit_at(int c, commit_action_e action, chan_cfg_t cfg, output longint taken);
+    work_t w = '{kind: WorkStart, done: '0, update: '0, cfg: cfg, pass_start: 0};
     commit.channel = channel_t'(BaseChannel + c);
     commit.action = action;
     commit.cfg = cfg;
     commit_valid = 1'b1;
     do @(posedge clk); while (!commit_ready);
+    taken = cycle;
     interference.push_back(cycle);
     if (action != CommitUpdate) last_stop_cycle[c] = cycle;
     case (action)
