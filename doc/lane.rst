@@ -206,11 +206,12 @@ Lane structure
 
 ``nen_lane`` holds one ``nen_chctx``, one ``nen_corr``, one ``nen_code`` and the dump and latch output FIFOs.
 
-* ``nen_chctx`` owns the context RAM and its arbiter, the per-context control flops (enable, generation, wait, pass
-  in flight, shadow slot valid bits, load horizon), the commit, command and update paths, and four parts of its own:
-  the pass loader (``nen_chctx_load``), the writeback with the chip window top-up through ``nen_code``
-  (``nen_chctx_wb``), the epoch accounting (``nen_chctx_epoch``) and the status output with the read-back of flushed
-  slots (``nen_chctx_status``).
+* ``nen_chctx`` owns the per-context control flops (enable, generation, wait, pass in flight, shadow slot valid bits,
+  load horizon) and the commit, command and update paths. Its parts are the context RAM with its arbiter
+  (``nen_chctx_arb``), the pass loader (``nen_chctx_load``), the writeback with the chip window top-up through
+  ``nen_code`` (``nen_chctx_wb``), the epoch accounting (``nen_chctx_epoch``), and the outcomes of each grant
+  (``nen_chctx_report``: command statuses, flushes, context events and pass done), whose status output with the
+  read-back of flushed slots is ``nen_chctx_status``.
 * ``nen_corr`` runs one pass at a time. It takes a loaded pass from ``nen_chctx``, reads the block from the ring,
   produces dumps and epoch latches, and hands the state at the end of the pass back for writeback. Its sequencer
   steps the carrier and code fractions two samples per cycle and splits a pair where a command or an odd start

@@ -11,5 +11,7 @@ rtl/lane/nen_chctx_load.sv
 rtl/lane/nen_chctx_epoch.sv
 rtl/lane/nen_chctx_status.sv
 rtl/lane/nen_chctx_wb.sv
+rtl/lane/nen_chctx_arb.sv
+rtl/lane/nen_chctx_report.sv
 rtl/lane/nen_chctx.sv
 rtl/lane/nen_lane.sv

@@ -55,17 +55,11 @@ module nen_chctx
 );
 
   localparam int unsigned Contexts = CFG.contexts_per_lane;
-  localparam int unsigned RamWords = Contexts * LaneContextWords;
-  localparam int unsigned AddrWidth = $clog2(RamWords);
   localparam int unsigned RamWidth = 256;
   localparam int unsigned FirstChannel = LANE * Contexts;
 
   typedef logic [LaneWordWidth-1:0] word_t;
   typedef logic [RamWidth-1:0] ram_word_t;
-
-  function automatic logic [AddrWidth-1:0] ram_addr(word_t word, context_t ctx);
-    return AddrWidth'(word) * AddrWidth'(Contexts) + AddrWidth'(ctx);
-  endfunction
 
   // CHANNEL DECODE
   function automatic logic on_lane(channel_t channel);
@@ -105,100 +99,59 @@ module nen_chctx
   end
 
   // ARBITER
-  logic req_update;
-  logic req_notify;
-  logic req_flush;
-  logic req_loss;
-  logic req_close;
-  logic req_write;
-  logic req_epoch;
-  logic req_load;
-  logic req_skip;
-  logic req_commit;
-  logic req_insert;
-  logic grant_update;
-  logic grant_notify;
-  logic grant_flush;
-  logic grant_loss;
-  logic grant_close;
-  logic grant_write;
-  logic grant_epoch;
-  logic grant_load;
-  logic grant_skip;
-  logic grant_commit;
-  logic grant_insert;
-
-  logic [10:0] requests;
-  logic [10:0] grants;
-
-  // Fixed priority, the loop update first.
-  assign requests = {
-    req_insert,
-    req_commit,
-    req_skip,
-    req_load,
-    req_epoch,
-    req_write,
-    req_close,
-    req_loss,
-    req_flush,
-    req_notify,
-    req_update
-  };
-  assign grants = requests & (~requests + 11'd1);
-  assign {grant_insert, grant_commit, grant_skip, grant_load, grant_epoch, grant_write, grant_close,
-          grant_loss, grant_flush, grant_notify, grant_update} = grants;
+  logic               req_update;
+  logic               req_notify;
+  logic               req_flush;
+  logic               req_loss;
+  logic               req_close;
+  logic               req_write;
+  logic               req_epoch;
+  logic               req_load;
+  logic               req_skip;
+  logic               req_commit;
+  logic               req_insert;
+  logic               grant_update;
+  logic               grant_notify;
+  logic               grant_flush;
+  logic               grant_loss;
+  logic               grant_close;
+  logic               grant_write;
+  logic               grant_epoch;
+  logic               grant_load;
+  logic               grant_skip;
+  logic               grant_commit;
+  logic               grant_insert;
 
   // WRITEBACK SIGNALS
-  logic                        wb_write_req;
-  word_t                       wb_write_word;
-  ram_word_t                   wb_write_data;
-  logic                        wb_close_req;
-  logic                        wb_close_start;
+  logic               wb_write_req;
+  word_t              wb_write_word;
+  ram_word_t          wb_write_data;
+  logic               wb_close_req;
+  logic               wb_close_start;
   /* verilator lint_off UNUSEDSIGNAL */  // the code configuration stays in the writeback
-  lane_final_t                 wb_close;
+  lane_final_t        wb_close;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        wb_start;
-  logic                        wb_final_ready;
-  logic                        close_pass;
-  logic                        close_alive;  // the pass belongs to an enabled context
-  logic                        close_stop;  // an overrun stops the context
+  logic               wb_start;
+  logic               wb_final_ready;
+  logic               close_pass;
+  logic               close_alive;  // the pass belongs to an enabled context
+  logic               close_stop;  // an overrun stops the context
 
   // STATUS SIGNALS
-  logic                        stage_empty;
-  logic                        flush_idle;
-  logic                        flush_slot;
-  context_t                    flush_ctx_q;
-  logic        [          1:0] flush_slots;  // slots a grant returns as flushed
-  context_t                    flush_ctx;
-  logic        [          1:0] new_count;
-  cmd_status_t [          1:0] new_status;
+  logic               stage_empty;
+  logic               flush_idle;
+  logic               flush_slot;
+  context_t           flush_ctx_q;
+  logic         [1:0] close_report;
 
-  // RAM
-  logic                        ram_req;
-  logic                        ram_we;
-  logic        [AddrWidth-1:0] ram_addr_sel;
-  ram_word_t                   ram_wdata;
-  ram_word_t                   ram_rdata;
-
-  nen_ram_sp #(
-      .WORDS (RamWords),
-      .data_t(ram_word_t)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr_sel),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
+  // CONTEXT RAM AND ARBITER
+  ram_word_t          ram_rdata;
 
   // LOOP UPDATE
   // Registered on arrival and granted in the next cycle at top priority, so it is never refused.
-  logic         update_valid_q;
-  loop_update_t update_q;
-  context_t     update_ctx;
+  logic               update_valid_q;
+  loop_update_t       update_q;
+  context_t           update_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,11 +245,8 @@ module nen_chctx
   logic                               load_point;
   sample_index_t                      load_end;
   logic                               loaded;
-  /* verilator lint_off UNUSEDSIGNAL */  // a skipped pass reports no resume
   pass_dispatch_t                     skip_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               dispatch_stale;
-  logic                               skip_alive;
   sample_index_t                      skip_cursor;
   channel_gen_t   [     Contexts-1:0] generation_flat;
   logic                               epoch_open;
@@ -309,7 +259,6 @@ module nen_chctx
   assign dispatch_stale = enabled_q[dispatch_ctx] &&
       (({dispatch_i.block, dispatch_i.offset} != cursor_q[dispatch_ctx]) ||
       (dispatch_i.resume != resume_q[dispatch_ctx]));
-  assign skip_alive = enabled_q[skip_pass.ctx];
   assign skip_cursor = cursor_q[skip_pass.ctx];
 
   always_comb begin
@@ -393,21 +342,7 @@ module nen_chctx
       .absent_o       (absent_o)
   );
 
-  // COMMANDS OF THE RUNNING PASS
-  // Only the tag, channel and index are kept, for the statuses.
-  cmd_status_t [1:0] run_cmd_q;
-  cmd_status_t [1:0] close_cmd_q;
-  logic              final_take;
-
-  always_ff @(posedge clk_i) begin
-    if (pass_valid_o && pass_ready_i) begin
-      run_cmd_q[0] <= lane_status(pass_o.cmd[0], CmdApplied);
-      run_cmd_q[1] <= lane_status(pass_o.cmd[1], CmdApplied);
-    end
-    if (final_take) begin
-      close_cmd_q <= run_cmd_q;
-    end
-  end
+  logic final_take;
 
   // WRITEBACK
 
@@ -448,182 +383,108 @@ module nen_chctx
   assign req_write = wb_write_req;
   assign req_close = wb_close_req && stage_empty && flush_idle;
 
-  // RAM PORT
-  always_comb begin
-    ram_req = 1'b0;
-    ram_we = 1'b0;
-    ram_addr_sel = '0;
-    ram_wdata = '0;
-    if (grant_update) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr_sel = ram_addr(LaneWordUpdate, update_ctx);
-      ram_wdata = RamWidth'({update_q.carr_correction, update_q.code_correction});
-    end else if (grant_flush) begin
-      ram_req = 1'b1;
-      ram_addr_sel = ram_addr(flush_slot ? LaneWordSlot1 : LaneWordSlot0, flush_ctx_q);
-    end else if (grant_write) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr_sel = ram_addr(wb_write_word, wb_close.ctx);
-      ram_wdata = wb_write_data;
-    end else if (grant_load) begin
-      ram_req = 1'b1;
-      ram_addr_sel = ram_addr(load_word, load_ctx);
-    end else if (grant_commit && commit_here && commit_q.action != CommitStop) begin
-      ram_req = 1'b1;
-      ram_we  = 1'b1;
-      if (commit_q.action == CommitStart) begin
-        ram_addr_sel = ram_addr(LaneWordCode, commit_ctx);
-        ram_wdata = RamWidth'(commit_q.cfg.code);
-      end else begin
-        ram_addr_sel = ram_addr(LaneWordSetup, commit_ctx);
-        ram_wdata = RamWidth'({commit_q.cfg.int_periods, commit_q.cfg.tap_offset});
-      end
-    end else if (grant_insert && cmd_needs_slot) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr_sel = ram_addr(cmd_slot ? LaneWordSlot1 : LaneWordSlot0, cmd_ctx);
-      ram_wdata = RamWidth'(cmd_q);
-    end
-  end
-
-  // STATUSES OF A GRANT
-  logic   [1:0]   close_report;
-  cmd_status_e    close_status [2];
-
-  assign close_pass  = grant_close && !wb_close_start;
-  assign close_alive = enabled_q[wb_close.ctx];
-  assign close_stop  = close_alive && wb_close.overrun;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      logic held;
-      held = (s == 0) ? slot0_q[wb_close.ctx] : slot1_q[wb_close.ctx];
-      close_report[s] = 1'b0;
-      close_status[s] = CmdApplied;
-      if (held && wb_close.cmd_applied[s]) begin
-        close_report[s] = 1'b1;
-      end else if (held && wb_close.cmd_rejected[s]) begin
-        close_report[s] = 1'b1;
-        close_status[s] = CmdAdjustRange;
-      end
-    end
-  end
-
-  always_comb begin
-    flush_ctx   = grant_loss ? loss_ctx : grant_close ? wb_close.ctx : commit_ctx;
-    flush_slots = '0;
-    if ((grant_loss && enabled_q[loss_ctx]) ||
-        (grant_commit && commit_here && commit_q.action != CommitUpdate)) begin
-      flush_slots = {slot1_q[flush_ctx], slot0_q[flush_ctx]};
-    end else if (close_pass && close_stop) begin
-      flush_slots = {slot1_q[flush_ctx], slot0_q[flush_ctx]} & ~close_report;
-    end
-  end
-
-  // STATUS OUTPUT
-  nen_chctx_status u_status (
+  // ARBITER
+  nen_chctx_arb #(
+      .CFG(CFG)
+  ) u_arb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .push_count_i  (new_count),
-      .push_i        (new_status),
-      .ready_o       (stage_empty),
-      .flush_set_i   (flush_slots),
-      .flush_ctx_i   (flush_ctx),
-      .flush_idle_o  (flush_idle),
-      .flush_req_o   (req_flush),
-      .flush_grant_i (grant_flush),
-      .flush_slot_o  (flush_slot),
-      .flush_ctx_o   (flush_ctx_q),
-      .ram_rdata_i   (ram_rdata),
-      .status_valid_o(status_valid_o),
-      .status_ready_i(status_ready_i),
-      .status_o      (status_o)
+      .req_update_i  (req_update),
+      .req_notify_i  (req_notify),
+      .req_flush_i   (req_flush),
+      .req_loss_i    (req_loss),
+      .req_close_i   (req_close),
+      .req_write_i   (req_write),
+      .req_epoch_i   (req_epoch),
+      .req_load_i    (req_load),
+      .req_skip_i    (req_skip),
+      .req_commit_i  (req_commit),
+      .req_insert_i  (req_insert),
+      .grant_update_o(grant_update),
+      .grant_notify_o(grant_notify),
+      .grant_flush_o (grant_flush),
+      .grant_loss_o  (grant_loss),
+      .grant_close_o (grant_close),
+      .grant_write_o (grant_write),
+      .grant_epoch_o (grant_epoch),
+      .grant_load_o  (grant_load),
+      .grant_skip_o  (grant_skip),
+      .grant_commit_o(grant_commit),
+      .grant_insert_o(grant_insert),
+      .update_ctx_i  (update_ctx),
+      .update_i      (update_q),
+      .flush_slot_i  (flush_slot),
+      .flush_ctx_i   (flush_ctx_q),
+      .write_word_i  (wb_write_word),
+      .write_ctx_i   (wb_close.ctx),
+      .write_data_i  (wb_write_data),
+      .load_word_i   (load_word),
+      .load_ctx_i    (load_ctx),
+      .commit_here_i (commit_here),
+      .commit_ctx_i  (commit_ctx),
+      .commit_i      (commit_q),
+      .insert_write_i(cmd_needs_slot),
+      .insert_slot_i (cmd_slot),
+      .insert_ctx_i  (cmd_ctx),
+      .insert_i      (cmd_q),
+      .rdata_o       (ram_rdata)
   );
 
-  always_comb begin
-    cmd_status_t reported;
-    new_count  = '0;
-    new_status = '0;
-    reported   = '0;
-    if (grant_insert) begin
-      new_count = cmd_needs_slot ? 2'd0 : 2'd1;
-      if (!cmd_here) begin
-        new_status[0] = lane_status(cmd_q, CmdBadChannel);
-      end else if (!enabled_q[cmd_ctx]) begin
-        new_status[0] = lane_status(cmd_q, CmdStopped);
-      end else if (cmd_range_bad) begin
-        new_status[0] = lane_status(cmd_q, CmdAdjustRange);
-      end else begin
-        new_status[0] = lane_status(cmd_q, CmdLate);
-      end
-    end else if (close_pass) begin
-      for (int s = 1; s >= 0; s--) begin
-        if (close_report[s]) begin
-          reported = close_cmd_q[s];
-          reported.status = close_status[s];
-          new_status = {new_status[0], reported};
-          new_count = new_count + 1'b1;
-        end
-      end
-      if (new_count == 2'd1) begin
-        new_status[1] = '0;
-      end
-    end
-  end
-
-  // EVENTS AND PASS DONE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_valid_o <= 1'b0;
-      event_o <= '0;
-      done_valid_o <= 1'b0;
-      done_o <= '0;
-    end else begin
-      event_valid_o <= 1'b0;
-      done_valid_o  <= 1'b0;
-      if (grant_update && !in_flight_q[update_ctx]) begin
-        event_valid_o <= 1'b1;
-        event_o <= '{ctx: update_ctx, kind: CtxUpdated, block: '0};
-      end else if (grant_notify) begin
-        event_valid_o <= 1'b1;
-        event_o <= '{ctx: notify_ctx, kind: CtxUpdated, block: '0};
-      end else if (grant_loss && enabled_q[loss_ctx]) begin
-        event_valid_o <= 1'b1;
-        event_o <= '{ctx: loss_ctx, kind: CtxStop, block: '0};
-      end else if (grant_commit && commit_here && commit_q.action == CommitStop) begin
-        event_valid_o <= 1'b1;
-        event_o <= '{ctx: commit_ctx, kind: CtxStop, block: '0};
-      end else if (grant_commit && commit_here && commit_q.action == CommitUpdate &&
-                   waiting_q[commit_ctx]) begin
-        event_valid_o <= 1'b1;
-        event_o <= '{ctx: commit_ctx, kind: CtxUpdated, block: '0};
-      end else if (grant_close && wb_close_start && enabled_q[wb_close.ctx]) begin
-        event_valid_o <= 1'b1;
-        event_o <= '{ctx: wb_close.ctx, kind: CtxStart, block: wb_close.block};
-      end
-      if (close_pass) begin
-        done_valid_o <= 1'b1;
-        done_o <= '{
-            ctx: wb_close.ctx,
-            block: wb_close.block,
-            offset: wb_close.offset,
-            wait_update: close_alive && wb_close.wait_update && !close_stop,
-            stopped: !close_alive || close_stop
-        };
-      end else if (grant_skip) begin
-        done_valid_o <= 1'b1;
-        done_o <= '{
-            ctx: skip_pass.ctx,
-            block: skip_alive ? skip_cursor[SampleIndexWidth-1:BlockOffsetWidth] : skip_pass.block,
-            offset: skip_alive ? skip_cursor[BlockOffsetWidth-1:0] : skip_pass.offset,
-            wait_update: 1'b0,
-            stopped: !skip_alive
-        };
-      end
-    end
-  end
+  // OUTCOMES OF A GRANT
+  nen_chctx_report #(
+      .CFG(CFG)
+  ) u_report (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enabled_i         (enabled_q),
+      .waiting_i         (waiting_q),
+      .in_flight_i       (in_flight_q),
+      .slot0_i           (slot0_q),
+      .slot1_i           (slot1_q),
+      .pass_take_i       (pass_valid_o && pass_ready_i),
+      .pass_cmd_i        (pass_o.cmd),
+      .final_take_i      (final_take),
+      .grant_update_i    (grant_update),
+      .update_ctx_i      (update_ctx),
+      .grant_notify_i    (grant_notify),
+      .notify_ctx_i      (notify_ctx),
+      .grant_flush_i     (grant_flush),
+      .grant_loss_i      (grant_loss),
+      .loss_ctx_i        (loss_ctx),
+      .grant_close_i     (grant_close),
+      .close_start_i     (wb_close_start),
+      .close_i           (wb_close),
+      .grant_skip_i      (grant_skip),
+      .skip_i            (skip_pass),
+      .skip_cursor_i     (skip_cursor),
+      .grant_commit_i    (grant_commit),
+      .commit_here_i     (commit_here),
+      .commit_action_i   (commit_q.action),
+      .commit_ctx_i      (commit_ctx),
+      .grant_insert_i    (grant_insert),
+      .insert_i          (cmd_q),
+      .insert_here_i     (cmd_here),
+      .insert_ctx_i      (cmd_ctx),
+      .insert_range_bad_i(cmd_range_bad),
+      .insert_write_i    (cmd_needs_slot),
+      .close_pass_o      (close_pass),
+      .close_alive_o     (close_alive),
+      .close_stop_o      (close_stop),
+      .close_report_o    (close_report),
+      .stage_empty_o     (stage_empty),
+      .flush_idle_o      (flush_idle),
+      .flush_req_o       (req_flush),
+      .flush_slot_o      (flush_slot),
+      .flush_ctx_o       (flush_ctx_q),
+      .ram_rdata_i       (ram_rdata),
+      .status_valid_o    (status_valid_o),
+      .status_ready_i    (status_ready_i),
+      .status_o          (status_o),
+      .event_valid_o     (event_valid_o),
+      .event_o           (event_o),
+      .done_valid_o      (done_valid_o),
+      .done_o            (done_o)
+  );
 
   // INPUT REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -803,9 +664,6 @@ module nen_chctx
 `ifndef SYNTHESIS
   // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  OneGrant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grants));
-
   NoDispatchInFlight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dispatch_accept |-> !in_flight_q[dispatch_ctx]);
