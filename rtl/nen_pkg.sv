@@ -342,6 +342,8 @@ package nen_pkg;
   typedef struct packed {
     channel_t                         channel;
     latch_kind_e                      kind;
+    channel_gen_t                     generation;  // zero in an absent entry
+    chan_mode_e                       mode;        // zero in an absent entry
     logic [31:0]                      epoch;       // epoch number
     sample_index_t                    index;       // epoch sample of the channel's band
     logic [CodeFracWidth-1:0]         code_frac;
@@ -868,6 +870,21 @@ package nen_pkg;
     sample_index_t               band0_index;
     sample_index_t               band1_index;
   } epoch_sched_t;
+
+  // time base when a band's epoch sample left its front end, one strobe per band and epoch
+  typedef struct packed {
+    logic                        valid;    // strobe
+    logic [EpochNumberWidth-1:0] number;
+    time_t                       at;
+    logic                        damaged;  // the sample was a gap or an overflow fill
+  } epoch_entry_t;
+
+  // band-1 entry time minus band-0 entry time of one epoch
+  typedef struct packed {
+    logic                        valid;  // strobe
+    logic [EpochNumberWidth-1:0] number;
+    logic signed [63:0]          skew;   // 2^-32 sample
+  } epoch_skew_t;
 
   // epoch gatherer status, shown in the tracking register block
   typedef struct packed {

@@ -323,6 +323,8 @@ module nen_corr_track
     if (advance_i && sample_slot) begin
       latch_q.channel <= channel;
       latch_q.kind <= LatchPresent;
+      latch_q.generation <= generation_q;
+      latch_q.mode <= mode_q;
       latch_q.epoch <= epoch_number_q;
       if (slot_i.epoch_a) begin
         latch_q.index <= index_a;

@@ -382,6 +382,8 @@ package lane_ref_pkg;
           epoch_latch_t l;
           l.channel = channel_t'(ch);
           l.kind = LatchPresent;
+          l.generation = channel_gen_t'(gen);
+          l.mode = mode;
           l.epoch = epoch_number;
           l.index = n;
           l.code_frac = f;
