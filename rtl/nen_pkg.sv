@@ -886,6 +886,52 @@ package nen_pkg;
     logic signed [63:0]          skew;   // 2^-32 sample
   } epoch_skew_t;
 
+  localparam int unsigned EpochChannels = 72;  // entries of every epoch
+
+  // entry of the epoch gatherer RAM, one per channel and buffer
+  typedef struct packed {
+    logic                             locked;
+    latch_kind_e                      kind;
+    channel_gen_t                     generation;
+    chan_mode_e                       mode;
+    logic [CodeFracWidth-1:0]         code_frac;
+    logic [CodeChipWidth-1:0]         code_chip;
+    logic [CodeEpochWidth-1:0]        code_epoch;
+    logic [CarrPhaseWidth-1:0]        carr_phase;
+    logic signed [CarrWholeWidth-1:0] carr_whole;
+    logic [DumpCountWidth-1:0]        dump_count;
+    dump_flags_t                      flags;
+  } epoch_slot_t;
+
+  // absent reasons of an epoch record entry
+  typedef enum logic [2:0] {
+    EntryPresent    = 3'd0,
+    EntryDisabled   = 3'd1,
+    EntryStopped    = 3'd2,
+    EntryNotStarted = 3'd3,
+    EntryBandLost   = 3'd4,
+    EntryCut        = 3'd5   // schedule committed before every lane took the epoch
+  } epoch_reason_e;
+
+  // one epoch held by the gatherer, as the record writer sees it
+  typedef struct packed {
+    logic [EpochNumberWidth-1:0] number;
+    sample_index_t               band0_index;
+    sample_index_t               band1_index;
+    logic [EpochChannels-1:0]    have;        // entry received, by channel
+    logic [MaxBands-1:0]         lost;        // band reported absent
+    logic                        cut;
+    logic [MaxBands-1:0]         measured;    // entry time of the band known
+    logic [MaxBands-1:0]         damaged;     // entry sample was a gap or overflow fill
+    time_t                       band0_at;
+    time_t                       band1_at;
+    logic                        skew_known;
+    logic signed [63:0]          skew;
+    logic [3:0]                  damage;      // gap, overflow, overrun, blanked of any entry
+    logic [7:0]                  present;     // entries received as latches
+    logic [7:0]                  invalid;     // latches with a gap, overflow or overrun
+  } epoch_buf_t;
+
   // epoch gatherer status, shown in the tracking register block
   typedef struct packed {
     logic [31:0]           completed;    // epoch record sets handed to the measurement ring

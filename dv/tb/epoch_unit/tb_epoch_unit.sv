@@ -1,0 +1,723 @@
+// Testbench of the epoch gatherer with six lane models, a time-base model and a record sink.
+module tb_epoch_unit;
+  timeunit 1ps; timeprecision 1ps;
+  import nen_pkg::*;
+
+  localparam int Lanes = 6;
+  localparam int Channels = 72;
+  localparam int PerLane = 12;
+  localparam int PerBand = 36;
+  localparam int SetRecords = 73;
+  localparam longint Watchdog = 3_000_000;
+  localparam longint unsigned FarIndex = 64'd4_800_000_000;  // band-0 index of the first epoch
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1302 clk = ~clk;
+
+  // DEVICE UNDER TEST
+  logic         [  Lanes-1:0] latch_valid = '0;
+  logic         [  Lanes-1:0] latch_ready;
+  epoch_latch_t [  Lanes-1:0] latch = '0;
+  epoch_sched_t               epoch = '0;
+  epoch_entry_t [        1:0] entry = '0;
+  epoch_skew_t                skew = '0;
+  logic                       epoch_commit = 1'b0;
+  logic         [        1:0] time_lost = '0;
+  logic         [Channels-1:0] locked = '0;
+  ring_cfg_t                  ring_cfg = '0;
+  ring_status_t               ring_status = '0;
+  logic                       rec_valid;
+  logic                       rec_ready = 1'b0;
+  record_t                    rec;
+  epoch_status_t              status;
+
+  nen_epoch u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .latch_valid_i (latch_valid),
+      .latch_ready_o (latch_ready),
+      .latch_i       (latch),
+      .epoch_i       (epoch),
+      .entry_i       (entry),
+      .skew_i        (skew),
+      .epoch_commit_i(epoch_commit),
+      .time_lost_i   (time_lost),
+      .locked_i      (locked),
+      .ring_cfg_i    (ring_cfg),
+      .ring_status_i (ring_status),
+      .rec_valid_o   (rec_valid),
+      .rec_ready_i   (rec_ready),
+      .rec_o         (rec),
+      .status_o      (status)
+  );
+
+  // RANDOM
+  int unsigned rand_state = 32'h5eed_e90c;
+
+  function automatic int unsigned next_random();
+    rand_state ^= rand_state << 13;
+    rand_state ^= rand_state >> 17;
+    rand_state ^= rand_state << 5;
+    return rand_state;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned n);
+    return next_random() % n;
+  endfunction
+
+  int unsigned checks = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
+  endfunction
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", Watchdog);
+  end
+
+  // EPOCHS KNOWN TO THE TESTBENCH
+  class epoch_c;
+    int unsigned number;
+    longint unsigned index[2];
+    bit allocated;
+    bit ring_drop;  // dropped when complete, the ring being full
+    longint lost_at[2] = '{-1, -1};  // cycle of the band loss
+    longint cut_at = -1;
+    bit got[Channels];
+    epoch_latch_t entry[Channels];
+    bit lock[Channels];
+    bit measured[2];
+    bit damaged[2];
+    logic [95:0] at[2] = '{96'h0, 96'h0};
+    bit skew_known;
+    logic [63:0] skew = 64'h0;
+  endclass
+
+  epoch_c epochs[$];
+  epoch_c busy[$];  // holding a buffer, in allocation order
+  int unsigned expected_drops = 0;
+  int unsigned sets_seen = 0;
+  int unsigned drop_strobes = 0;
+  bit band_absent[2];
+  int unsigned entries_kept = 0;
+  int unsigned entries_discarded = 0;
+  int unsigned lost_entries = 0;
+  int unsigned cut_entries = 0;
+  int unsigned invalid_entries = 0;
+
+  // LANE MODELS
+  typedef struct {
+    epoch_c       owner;
+    epoch_latch_t latch;
+    longint       not_before;
+  } pending_t;
+
+  pending_t lane_queue[Lanes][$];
+  bit       offering[Lanes];
+
+  // TIME-BASE STROBES
+  typedef struct {
+    longint       at_cycle;
+    epoch_entry_t value;
+  } entry_strobe_t;
+
+  typedef struct {
+    longint      at_cycle;
+    epoch_skew_t value;
+  } skew_strobe_t;
+
+  entry_strobe_t entry_queue[2][$];
+  skew_strobe_t  skew_queue[$];
+
+  // SETTINGS
+  int unsigned ready_percent = 70;
+  int unsigned gap_max = 12;
+  bit          enabled[Channels];
+  int          stop_after_sample = -1;  // channel stopped between the epoch sample and its latch
+  int unsigned invalid_permille = 0;
+  bit          strobes_on = 1'b1;
+
+  // PACKING FROM THE SPECIFICATION
+  function automatic logic [511:0] pack_epoch(epoch_c e);
+    logic [511:0] r = '0;
+    int unsigned present = 0;
+    int unsigned invalid = 0;
+    logic [3:0] damage = '0;
+    bit lost0 = e.lost_at[0] >= 0;
+    bit lost1 = e.lost_at[1] >= 0;
+    for (int c = 0; c < Channels; c++) begin
+      if (e.got[c] && e.entry[c].kind == LatchPresent) begin
+        present++;
+        if (!e.entry[c].flags.valid) invalid++;
+        damage |= {e.entry[c].flags.blanked, e.entry[c].flags.overrun, e.entry[c].flags.overflow,
+                   e.entry[c].flags.gap};
+      end
+    end
+    r[7:0] = 8'h02;
+    r[32] = (invalid == 0) && !lost0 && !lost1 && (e.cut_at < 0);
+    r[36:33] = damage;
+    r[48] = lost0;
+    r[49] = lost1;
+    r[50] = e.measured[0];
+    r[51] = e.measured[1];
+    r[52] = e.skew_known;
+    r[53] = e.damaged[0];
+    r[54] = e.damaged[1];
+    r[55] = e.cut_at >= 0;
+    r[127:64] = e.index[0];
+    r[128+63:128] = e.index[1];
+    r[128+127:128+64] = e.skew;
+    r[256+95:256] = e.at[0];
+    r[256+127:256+96] = e.number;
+    r[384+95:384] = e.at[1];
+    r[384+103:384+96] = 8'(present);
+    r[384+111:384+104] = 8'(invalid);
+    return r;
+  endfunction
+
+  function automatic logic [511:0] pack_latch(epoch_c e, int c);
+    logic [511:0] r = '0;
+    int band = c / PerBand;
+    epoch_latch_t l = e.entry[c];
+    r[7:0] = 8'h03;
+    r[15:8] = 8'(c);
+    r[39] = 1'(band);
+    r[127:64] = e.index[band];
+    r[128+127:128+96] = e.number;
+    if (!e.got[c]) begin
+      r[50:48] = (e.lost_at[band] >= 0) ? 3'd4 : 3'd5;
+      return r;
+    end
+    case (l.kind)
+      LatchPresent: r[50:48] = 3'd0;
+      LatchDisabled: r[50:48] = 3'd1;
+      LatchStopped: r[50:48] = 3'd2;
+      default: r[50:48] = 3'd3;
+    endcase
+    r[51] = e.lock[c];
+    if (l.kind == LatchPresent) begin
+      r[32] = !(l.flags.gap || l.flags.overflow || l.flags.overrun);
+      r[33] = l.flags.gap;
+      r[34] = l.flags.overflow;
+      r[35] = l.flags.overrun;
+      r[36] = l.flags.blanked;
+      r[38:37] = l.mode;
+      r[47:40] = l.flags.band_gen;
+      r[63:56] = l.generation;
+      r[128+47:128] = l.code_frac;
+      r[128+63:128+48] = l.code_chip;
+      r[128+95:128+64] = l.code_epoch;
+      r[256+31:256] = l.carr_phase;
+      r[256+63:256+32] = l.carr_whole;
+      r[256+95:256+64] = l.dump_count;
+    end
+    return r;
+  endfunction
+
+  // ENTRIES OF ONE EPOCH
+  function automatic epoch_latch_t make_entry(epoch_c e, int c);
+    epoch_latch_t l = '0;
+    int band = c / PerBand;
+    l.channel = channel_t'(c);
+    l.epoch = e.number;
+    l.index = e.index[band];
+    if (!enabled[c]) begin
+      l.kind = latch_kind_e'(1 + pick(3));
+    end else if (c == stop_after_sample) begin
+      l.kind = LatchDisabled;
+    end else begin
+      l.kind = LatchPresent;
+      l.generation = channel_gen_t'(next_random());
+      l.mode = chan_mode_e'(pick(3));
+      l.code_frac = {next_random(), next_random()};
+      l.code_chip = CodeChipWidth'(next_random());
+      l.code_epoch = next_random();
+      l.carr_phase = next_random();
+      l.carr_whole = next_random();
+      l.dump_count = next_random();
+      l.flags.band_gen = band_gen_t'(next_random());
+      l.flags.blanked = pick(8) == 0;
+      if (pick(1000) < invalid_permille) begin
+        l.flags.overflow = pick(2) == 0;
+        l.flags.gap = !l.flags.overflow || pick(2) == 0;
+      end
+      l.flags.overrun = pick(200) == 0;
+      l.flags.valid = !(l.flags.gap || l.flags.overflow || l.flags.overrun);
+    end
+    return l;
+  endfunction
+
+  // The schedule presents the epoch for two cycles, as every lane takes it at once, and each lane queues its
+  // twelve entries in random order. Entry times come a little later, and about one in six is never sent.
+  task automatic present(epoch_c e, int hold = 2);
+    @(negedge clk);
+    epoch.valid = 1'b1;
+    epoch.number = e.number;
+    epoch.band0_index = e.index[0];
+    epoch.band1_index = e.index[1];
+    for (int l = 0; l < Lanes; l++) begin
+      int order[PerLane];
+      longint at = cycle + 3 + longint'(pick(6));
+      foreach (order[k]) order[k] = k;
+      for (int k = PerLane - 1; k > 0; k--) begin
+        int j = int'(pick(k + 1));
+        int t = order[k];
+        order[k] = order[j];
+        order[j] = t;
+      end
+      for (int k = 0; k < PerLane; k++) begin
+        int c = l * PerLane + order[k];
+        lane_queue[l].push_back('{owner: e, latch: make_entry(e, c), not_before: at});
+        at += longint'(pick(gap_max));
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (strobes_on && pick(6) != 0) begin
+        epoch_entry_t v = '0;
+        v.valid = 1'b1;
+        v.number = e.number;
+        v.at = {next_random(), next_random(), next_random()};
+        v.damaged = pick(5) == 0;
+        entry_queue[b].push_back('{at_cycle: cycle + 4 + longint'(pick(20)), value: v});
+      end
+    end
+    if (strobes_on && pick(6) != 0) begin
+      epoch_skew_t v = '0;
+      v.valid = 1'b1;
+      v.number = e.number;
+      v.skew = {next_random(), next_random()};
+      skew_queue.push_back('{at_cycle: cycle + 10 + longint'(pick(10)), value: v});
+    end
+    repeat (hold) @(negedge clk);
+    epoch.valid = 1'b0;
+  endtask
+
+  function automatic epoch_c new_epoch(int unsigned number, longint unsigned index0, int offset);
+    epoch_c e = new();
+    e.number = number;
+    e.index[0] = index0;
+    e.index[1] = index0 + longint'(offset);
+    epochs.push_back(e);
+    return e;
+  endfunction
+
+  // DRIVERS
+  always @(negedge clk) begin
+    rec_ready <= (pick(100) < ready_percent);
+    if (pick(16) == 0) locked <= {next_random(), next_random(), next_random()};
+    for (int l = 0; l < Lanes; l++) begin
+      if (!offering[l] && lane_queue[l].size() > 0 && lane_queue[l][0].not_before <= cycle) begin
+        offering[l] = 1'b1;
+        latch_valid[l] <= 1'b1;
+        latch[l] <= lane_queue[l][0].latch;
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      entry[b] <= '0;
+      if (entry_queue[b].size() > 0 && entry_queue[b][0].at_cycle <= cycle) begin
+        entry[b] <= entry_queue[b][0].value;
+        void'(entry_queue[b].pop_front());
+      end
+    end
+    skew <= '0;
+    if (skew_queue.size() > 0 && skew_queue[0].at_cycle <= cycle) begin
+      skew <= skew_queue[0].value;
+      void'(skew_queue.pop_front());
+    end
+  end
+
+  // MONITOR
+  typedef struct {
+    epoch_c e;
+    int     channel;
+  } lock_probe_t;
+
+  lock_probe_t lock_probes[$];
+  logic [511:0] set_records[$];
+  logic sched_seen = 1'b0;
+  epoch_c fresh;
+
+  function automatic epoch_c find_open(int unsigned number);
+    foreach (busy[k]) if (busy[k].number == number && !busy[k].ring_drop) return busy[k];
+    return null;
+  endfunction
+
+  function automatic void compare_set();
+    epoch_c e;
+    int head = -1;
+    foreach (busy[k]) begin
+      if (!busy[k].ring_drop) begin
+        head = k;
+        break;
+      end
+    end
+    check(head >= 0, "record set with no epoch expected");
+    e = busy[head];
+    check(set_records[0] == pack_epoch(e),
+          $sformatf("epoch %0d record:\n  got  %h\n  want %h", e.number, set_records[0], pack_epoch(e)));
+    for (int c = 0; c < Channels; c++) begin
+      check(set_records[c+1] == pack_latch(e, c),
+            $sformatf("epoch %0d channel %0d record:\n  got  %h\n  want %h", e.number, c, set_records[c+1],
+                      pack_latch(e, c)));
+      if (!e.got[c]) begin
+        if (e.lost_at[c/PerBand] >= 0) lost_entries++;
+        else cut_entries++;
+      end else if (e.entry[c].kind == LatchPresent && !e.entry[c].flags.valid) begin
+        invalid_entries++;
+      end
+    end
+    busy.delete(head);
+    sets_seen++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (cycle > 0) check(latch_ready == '0 && !rec_valid, "port open in reset");
+    end else begin
+      // locks sampled in the cycle after an entry is taken
+      foreach (lock_probes[k]) lock_probes[k].e.lock[lock_probes[k].channel] = locked[lock_probes[k].channel];
+      lock_probes.delete();
+
+      // a new epoch takes a free buffer, or is dropped
+      fresh = null;
+      if (epoch.valid && !sched_seen) begin
+        automatic epoch_c e = null;
+        foreach (epochs[k]) if (epochs[k].number == epoch.number && !epochs[k].allocated &&
+                                epochs[k].index[0] == epoch.band0_index) e = epochs[k];
+        check(e != null, "unknown epoch presented");
+        if (busy.size() < 2) begin
+          e.allocated = 1'b1;
+          for (int b = 0; b < 2; b++) begin
+            if ((band_absent[b] && !epoch_commit) || time_lost[b]) e.lost_at[b] = cycle;
+          end
+          busy.push_back(e);
+          fresh = e;
+        end else begin
+          expected_drops++;
+        end
+      end
+      sched_seen = epoch.valid;
+
+      // band losses and schedule commits
+      for (int b = 0; b < 2; b++) begin
+        if (time_lost[b]) begin
+          foreach (busy[k]) if (busy[k].lost_at[b] < 0) busy[k].lost_at[b] = cycle;
+        end
+      end
+      if (epoch_commit) begin
+        foreach (busy[k]) begin
+          if (epoch.valid && busy[k] != fresh && busy[k].number == epoch.number && busy[k].cut_at < 0)
+            busy[k].cut_at = cycle;
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (time_lost[b]) band_absent[b] = 1'b1;
+        else if (epoch_commit) band_absent[b] = 1'b0;
+      end
+
+      // entries
+      for (int l = 0; l < Lanes; l++) begin
+        if (latch_valid[l] && latch_ready[l]) begin
+          automatic pending_t p = lane_queue[l].pop_front();
+          automatic epoch_c e = p.owner;
+          automatic int c = int'(p.latch.channel);
+          automatic int band = c / PerBand;
+          automatic bit keep = e.allocated && !e.got[c] && !(e.lost_at[band] >= 0 && e.lost_at[band] <= cycle) &&
+              !(e.cut_at >= 0 && e.cut_at <= cycle);
+          check(p.latch == latch[l], "lane model out of step");
+          if (keep && find_open(e.number) == e) begin
+            e.got[c] = 1'b1;
+            e.entry[c] = p.latch;
+            lock_probes.push_back('{e: e, channel: c});
+            entries_kept++;
+          end else begin
+            entries_discarded++;
+          end
+          offering[l] = 1'b0;
+          latch_valid[l] <= 1'b0;
+        end
+      end
+
+      // entry times and skew
+      for (int b = 0; b < 2; b++) begin
+        if (entry[b].valid) begin
+          automatic epoch_c e = find_open(entry[b].number);
+          if (e != null) begin
+            e.measured[b] = 1'b1;
+            e.damaged[b] = entry[b].damaged;
+            e.at[b] = entry[b].at;
+          end
+        end
+      end
+      if (skew.valid) begin
+        automatic epoch_c e = find_open(skew.number);
+        if (e != null) begin
+          e.skew_known = 1'b1;
+          e.skew = skew.skew;
+        end
+      end
+
+      // records
+      if (rec_valid && rec_ready) begin
+        set_records.push_back(rec);
+        if (set_records.size() == SetRecords) begin
+          compare_set();
+          set_records.delete();
+        end
+      end
+      if (status.drop) drop_strobes++;
+    end
+    cycle <= cycle + 1;
+  end
+
+  // SCENARIO HELPERS
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int waited = 0;
+    bit busy_lanes = 1'b1;
+    while (busy_lanes || busy.size() > 0) begin
+      @(posedge clk);
+      busy_lanes = 1'b0;
+      for (int l = 0; l < Lanes; l++) if (lane_queue[l].size() > 0 || offering[l]) busy_lanes = 1'b1;
+      for (int b = 0; b < 2; b++) if (entry_queue[b].size() > 0) busy_lanes = 1'b1;
+      if (skew_queue.size() > 0) busy_lanes = 1'b1;
+      check(++waited < 200000, $sformatf("gatherer did not drain, %0d epochs held", busy.size()));
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic check_status(string where);
+    wait_cycles(2);
+    check(status.completed == sets_seen, $sformatf("%s: %0d sets completed, %0d seen", where, status.completed,
+                                                   sets_seen));
+    check(status.dropped == expected_drops, $sformatf("%s: %0d dropped, %0d expected", where, status.dropped,
+                                                      expected_drops));
+    check(drop_strobes == expected_drops, $sformatf("%s: %0d drop strobes, %0d drops", where, drop_strobes,
+                                                    expected_drops));
+    check(status.band_absent == {band_absent[1], band_absent[0]}, $sformatf("%s: band absent %b", where,
+                                                                           status.band_absent));
+  endtask
+
+  function automatic void enable_all();
+    foreach (enabled[c]) enabled[c] = 1'b1;
+  endfunction
+
+  function automatic void set_ring(int unsigned free_records);
+    ring_cfg.enable = 1'b1;
+    ring_cfg.size_log2 = 5'd16;
+    ring_cfg.rd_ptr = 32'h0000_4000;
+    ring_status.state = RingRunning;
+    ring_status.wr_ptr = ring_cfg.rd_ptr - 32'(64 * (free_records + 1));
+  endfunction
+
+  int unsigned number = 0;
+  longint unsigned next_index = FarIndex;
+  int offset = 12345;
+
+  task automatic run_epochs(int n, int unsigned spacing);
+    for (int k = 0; k < n; k++) begin
+      present(new_epoch(number++, next_index, offset));
+      next_index += 48000;
+      wait_cycles(spacing);
+    end
+  endtask
+
+  // SCENARIOS
+  task automatic scenario_full_set();
+    enable_all();
+    invalid_permille = 0;
+    run_epochs(6, 150 + pick(100));
+    drain();
+    check_status("full set");
+  endtask
+
+  // 40 of 72 channels enabled, one stopped between its epoch sample and its latch, damaged samples
+  task automatic scenario_partial();
+    foreach (enabled[c]) enabled[c] = 1'b0;
+    for (int k = 0; k < 40;) begin
+      int c = int'(pick(Channels));
+      if (!enabled[c]) begin
+        enabled[c] = 1'b1;
+        k++;
+      end
+    end
+    invalid_permille = 150;
+    for (int k = 0; k < 6; k++) begin
+      stop_after_sample = (k % 2 == 0) ? int'(pick(Channels)) : -1;
+      run_epochs(1, 200);
+    end
+    stop_after_sample = -1;
+    drain();
+    check_status("partial");
+    enable_all();
+  endtask
+
+  // The record port is held, so two epochs fill both buffers and the third is dropped whole.
+  task automatic scenario_both_busy();
+    int unsigned percent = ready_percent;
+    ready_percent = 0;
+    run_epochs(3, 400);
+    wait_cycles(200);
+    check(expected_drops > 0, "no epoch dropped with both buffers busy");
+    ready_percent = percent;
+    drain();
+    check_status("both buffers busy");
+  endtask
+
+  // A full measurement ring drops a complete epoch.
+  task automatic scenario_ring_full();
+    epoch_c e;
+    set_ring(100);
+    wait_cycles(8);
+    e = new_epoch(number++, next_index, offset);
+    next_index += 48000;
+    present(e);
+    e.ring_drop = 1'b1;
+    expected_drops++;
+    while (lane_queue[0].size() + lane_queue[1].size() + lane_queue[2].size() + lane_queue[3].size() +
+           lane_queue[4].size() + lane_queue[5].size() > 0)
+      @(posedge clk);
+    wait_cycles(40);
+    foreach (busy[k]) if (busy[k] == e) busy.delete(k);
+    check_status("ring full");
+    set_ring(121);
+    wait_cycles(8);
+    run_epochs(2, 300);
+    drain();
+    check_status("ring with exactly one epoch of room");
+    set_ring(1000);
+    wait_cycles(8);
+  endtask
+
+  // Band 1 resets with an epoch open. The open epoch completes with the band's missing entries absent, later epochs
+  // report band 1 absent, and an epoch commit brings it back. Then band 0 resets the same way.
+  task automatic scenario_band_reset();
+    for (int b = 1; b >= 0; b--) begin
+      present(new_epoch(number++, next_index, offset));
+      next_index += 48000;
+      wait_cycles(20 + int'(pick(40)));
+      @(negedge clk);
+      time_lost[b] = 1'b1;
+      @(negedge clk);
+      time_lost[b] = 1'b0;
+      wait_cycles(300);
+      run_epochs(2, 300);
+      drain();
+      check_status("band reset");
+      check(band_absent[b], "band not absent after its reset");
+      @(negedge clk);
+      epoch_commit = 1'b1;
+      @(negedge clk);
+      epoch_commit = 1'b0;
+      number = 0;
+      next_index = FarIndex + 64'd96_000_000 * (2 - b);
+      run_epochs(2, 300);
+      drain();
+      check_status("band back after the commit");
+    end
+  endtask
+
+  // An epoch commit while an epoch is still presented cuts it short.
+  task automatic scenario_cut();
+    epoch_c e = new_epoch(number++, next_index, offset);
+    next_index += 48000;
+    strobes_on = 1'b0;
+    fork
+      present(e, 60);
+      begin
+        repeat (40) @(negedge clk);
+        epoch_commit = 1'b1;
+        @(negedge clk);
+        epoch_commit = 1'b0;
+      end
+    join
+    drain();
+    check(e.cut_at >= 0, "epoch not cut");
+    strobes_on = 1'b1;
+    check_status("cut");
+    number = 0;
+  endtask
+
+  // Reset in mid-traffic, then an entry and a new epoch offered in the first cycle after it.
+  task automatic scenario_reset();
+    epoch_c e;
+    run_epochs(2, 60);
+    wait_cycles(30);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      lane_queue[l].delete();
+      offering[l] = 1'b0;
+    end
+    latch_valid <= '0;
+    entry_queue[0].delete();
+    entry_queue[1].delete();
+    skew_queue.delete();
+    busy.delete();
+    set_records.delete();
+    lock_probes.delete();
+    expected_drops = 0;
+    sets_seen = 0;
+    drop_strobes = 0;
+    band_absent = '{1'b0, 1'b0};
+    sched_seen = 1'b0;
+    epoch.valid = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    // a stray entry of no epoch waits at lane 0 through the end of the reset
+    latch_valid[0] = 1'b1;
+    latch[0] = '0;
+    offering[0] = 1'b1;
+    lane_queue[0].push_back('{owner: new_epoch(32'hffff_ffff, 0, 0), latch: '0, not_before: 0});
+    @(negedge clk);
+    rst_n = 1'b1;
+    number = 0;
+    e = new_epoch(number++, next_index, offset);
+    next_index += 48000;
+    // presented from the first cycle after the reset
+    epoch.valid = 1'b1;
+    epoch.number = e.number;
+    epoch.band0_index = e.index[0];
+    epoch.band1_index = e.index[1];
+    @(posedge clk);
+    check(latch_ready == '0, "entry taken in the first cycle after the reset");
+    @(negedge clk);
+    epoch.valid = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      for (int k = 0; k < PerLane; k++) begin
+        lane_queue[l].push_back('{owner: e, latch: make_entry(e, l * PerLane + k), not_before: cycle + 2});
+      end
+    end
+    drain();
+    check_status("after reset");
+  endtask
+
+  initial begin
+    set_ring(1000);
+    enable_all();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    scenario_full_set();
+    scenario_partial();
+    scenario_both_busy();
+    scenario_ring_full();
+    scenario_band_reset();
+    scenario_cut();
+    scenario_reset();
+    scenario_full_set();
+    $display("sets %0d, entries kept %0d, discarded %0d, band-lost %0d, cut %0d, invalid %0d, checks %0d",
+             sets_seen, entries_kept, entries_discarded, lost_entries, cut_entries, invalid_entries, checks);
+    check(lost_entries > 0 && cut_entries > 0 && invalid_entries > 0, "a case was not reached");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

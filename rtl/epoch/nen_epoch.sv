@@ -1,0 +1,388 @@
+// Epoch gatherer: collects the 72 channel entries of each measurement epoch in two buffers and writes the set out.
+module nen_epoch
+  import nen_pkg::*;
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
+    parameter type latch_t = epoch_latch_t,
+    parameter type rec_t = record_t,
+    localparam int unsigned Bands = CFG.bands,
+    localparam int unsigned Lanes = CFG.bands * CFG.lanes_per_band,
+    localparam int unsigned Channels = EpochChannels
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // lanes
+    input  logic          [   Lanes-1:0] latch_valid_i,
+    output logic          [   Lanes-1:0] latch_ready_o,
+    input  latch_t        [   Lanes-1:0] latch_i,
+    // time base
+    input  epoch_sched_t                 epoch_i,
+    input  epoch_entry_t  [   Bands-1:0] entry_i,
+    input  epoch_skew_t                  skew_i,
+    input  logic                         epoch_commit_i,
+    input  logic          [   Bands-1:0] time_lost_i,
+    // lock unit
+    input  logic          [Channels-1:0] locked_i,
+    // measurement ring
+    /* verilator lint_off UNUSEDSIGNAL */  // base, pointer bits below a record and counters
+    input  ring_cfg_t                    ring_cfg_i,
+    input  ring_status_t                 ring_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         rec_valid_o,
+    input  logic                         rec_ready_i,
+    output rec_t                         rec_o,
+    output epoch_status_t                status_o
+);
+
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned ChannelIndexWidth = $clog2(Channels);
+  localparam int unsigned ChannelsPerBand = Channels / Bands;
+  localparam int unsigned LaneIndexWidth = $clog2(Lanes);
+  localparam int unsigned SetRecords = Channels + 1;
+  // Records of the ring taken but not yet published (16 staged, four bursts of four) and 16 event records.
+  localparam int unsigned RingReserve = 48;
+  localparam int unsigned RoomNeeded = SetRecords + RingReserve;
+
+  typedef logic [ChannelIndexWidth-1:0] channel_index_t;
+
+  // OUT OF RESET
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // INTAKE
+  // One entry per cycle, round-robin among the lanes. Entries of no open epoch are taken and dropped.
+  logic   [         Lanes-1:0] grant;
+  logic   [LaneIndexWidth-1:0] grant_index;
+  logic                        in_valid_q;
+  latch_t                      in_q;
+
+  nen_arb_rr #(
+      .N(Lanes)
+  ) u_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (latch_valid_i & {Lanes{live_q}}),
+      .grant_o      (grant),
+      .grant_index_o(grant_index)
+  );
+
+  assign latch_ready_o = grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_q <= '0;
+    end else begin
+      in_valid_q <= (grant != '0);
+      if (grant != '0) begin
+        in_q <= latch_i[grant_index];
+      end
+    end
+  end
+
+  // BUFFER STATE
+  logic           [Buffers-1:0] busy_q;  // holds an epoch, open or being written out
+  logic           [Buffers-1:0] open_q;  // still taking entries
+  logic                         oldest_q;
+  epoch_buf_t     [Buffers-1:0] buf_q;
+  logic           [  Bands-1:0] band_absent_q;
+  logic                         sched_valid_q;
+  logic           [Buffers-1:0] full;
+  logic           [Buffers-1:0] match;
+  logic           [Buffers-1:0] cut_now;
+  logic                         in_band;
+  channel_index_t               in_channel;
+  logic                         epoch_new;
+  logic                         free_slot;
+  logic                         free_index;
+
+  assign in_channel = channel_index_t'(in_q.channel);
+  assign in_band = (in_channel >= channel_index_t'(ChannelsPerBand));
+  assign epoch_new = epoch_i.valid && !sched_valid_q;
+  assign free_slot = (busy_q != '1);
+  assign free_index = busy_q[0];
+
+  for (genvar p = 0; p < Buffers; p++) begin : g_match
+    logic index_hit;
+    logic [Channels-1:0] absent_mask;
+
+    assign index_hit = in_band ? (in_q.index == buf_q[p].band1_index) :
+        (in_q.index == buf_q[p].band0_index);
+    assign match[p] = in_valid_q && open_q[p] && (in_q.epoch == buf_q[p].number) && index_hit &&
+        !buf_q[p].lost[in_band] && !buf_q[p].cut && !buf_q[p].have[in_channel];
+    assign absent_mask = {{ChannelsPerBand{buf_q[p].lost[1]}}, {ChannelsPerBand{buf_q[p].lost[0]}}} |
+        {Channels{buf_q[p].cut}};
+    assign full[p] = open_q[p] && ((buf_q[p].have | absent_mask) == '1);
+    // An epoch commit cuts short the epoch still being handed to the lanes.
+    assign cut_now[p] = epoch_commit_i && open_q[p] && epoch_i.valid &&
+        (epoch_i.number == buf_q[p].number);
+  end
+
+  // RAM BANKS
+  logic                         read;
+  logic                         read_bank;
+  channel_index_t               read_addr;
+  epoch_slot_t    [Buffers-1:0] rdata;
+  epoch_slot_t                  slot;
+  logic                         write_bank;
+
+  always_comb begin
+    slot = '0;
+    slot.locked = locked_i[in_channel];
+    slot.kind = in_q.kind;
+    slot.generation = in_q.generation;
+    slot.mode = in_q.mode;
+    slot.code_frac = in_q.code_frac;
+    slot.code_chip = in_q.code_chip;
+    slot.code_epoch = in_q.code_epoch;
+    slot.carr_phase = in_q.carr_phase;
+    slot.carr_whole = in_q.carr_whole;
+    slot.dump_count = in_q.dump_count;
+    slot.flags = in_q.flags;
+  end
+
+  assign write_bank = match[1];
+
+  for (genvar p = 0; p < Buffers; p++) begin : g_bank
+    logic write;
+    logic bank_read;
+
+    assign write = match[p];
+    assign bank_read = read && (read_bank == 1'(p));
+
+    nen_ram_sp #(
+        .WORDS (Channels),
+        .data_t(epoch_slot_t)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (write || bank_read),
+        .we_i   (write),
+        .addr_i (write ? in_channel : read_addr),
+        .wdata_i(slot),
+        .rdata_o(rdata[p])
+    );
+  end
+
+  // RING ROOM
+  // Free records of the measurement ring from its published write pointer, in three stages.
+  logic [RingPtrWidth-1:0] ring_diff_q;
+  logic [RingPtrWidth-1:0] ring_mask_q;
+  logic                    ring_running_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // bytes within a record
+  logic [RingPtrWidth-1:0] ring_free_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    ring_running_free_q;
+  logic                    room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_diff_q <= '0;
+      ring_mask_q <= '0;
+      ring_running_q <= 1'b0;
+      ring_free_q <= '0;
+      ring_running_free_q <= 1'b0;
+      room_q <= 1'b0;
+    end else begin
+      ring_diff_q <= ring_cfg_i.rd_ptr - ring_status_i.wr_ptr;
+      ring_mask_q <= RingPtrWidth'((64'd1 << ring_cfg_i.size_log2) - 1);
+      ring_running_q <= ring_cfg_i.enable && (ring_status_i.state == RingRunning);
+      ring_free_q <= (ring_diff_q - RingPtrWidth'(64)) & ring_mask_q;
+      ring_running_free_q <= ring_running_q;
+      room_q <= ring_running_free_q &&
+          (ring_free_q[RingPtrWidth-1:RecordBytesLog2] >= (RingPtrWidth - RecordBytesLog2)'(RoomNeeded));
+    end
+  end
+
+  // RECORD WRITER
+  logic emit_busy;
+  logic emit_done;
+  logic emit_start;
+  logic emit_bank_q;
+  logic drop_full;
+
+  assign emit_start = !emit_busy && !emit_done && full[oldest_q] && room_q;
+  assign drop_full  = !emit_busy && !emit_done && full[oldest_q] && !room_q;
+
+  nen_epoch_emit #(
+      .CFG  (CFG),
+      .rec_t(rec_t)
+  ) u_emit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (emit_start),
+      .bank_i     (oldest_q),
+      .epoch_i    (buf_q[emit_busy?emit_bank_q : oldest_q]),
+      .busy_o     (emit_busy),
+      .done_o     (emit_done),
+      .read_o     (read),
+      .read_bank_o(read_bank),
+      .read_addr_o(read_addr),
+      .rdata_i    (rdata),
+      .rec_valid_o(rec_valid_o),
+      .rec_ready_i(rec_ready_i),
+      .rec_o      (rec_o)
+  );
+
+  // BUFFERS
+  logic [Buffers-1:0] release_buf;
+  logic               drop_new;
+
+  always_comb begin
+    release_buf = '0;
+    if (emit_done) begin
+      release_buf[emit_bank_q] = 1'b1;
+    end
+    if (drop_full) begin
+      release_buf[oldest_q] = 1'b1;
+    end
+  end
+
+  assign drop_new = epoch_new && !free_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      open_q <= '0;
+      oldest_q <= 1'b0;
+      buf_q <= '0;
+      band_absent_q <= '0;
+      sched_valid_q <= 1'b0;
+      emit_bank_q <= 1'b0;
+    end else begin
+      sched_valid_q <= epoch_i.valid;
+      band_absent_q <= (band_absent_q & ~{Bands{epoch_commit_i}}) | time_lost_i;
+
+      if (emit_start) begin
+        emit_bank_q <= oldest_q;
+        open_q[oldest_q] <= 1'b0;
+      end
+
+      for (int p = 0; p < Buffers; p++) begin
+        // entries
+        if (match[p]) begin
+          buf_q[p].have[in_channel] <= 1'b1;
+          if (in_q.kind == LatchPresent) begin
+            buf_q[p].present <= buf_q[p].present + 1'b1;
+            buf_q[p].damage <= buf_q[p].damage |
+                {in_q.flags.blanked, in_q.flags.overrun, in_q.flags.overflow, in_q.flags.gap};
+            if (!in_q.flags.valid) begin
+              buf_q[p].invalid <= buf_q[p].invalid + 1'b1;
+            end
+          end
+        end
+
+        // entry times and skew of the band samples
+        for (int b = 0; b < Bands; b++) begin
+          if (busy_q[p] && open_q[p] && entry_i[b].valid && entry_i[b].number == buf_q[p].number) begin
+            buf_q[p].measured[b] <= 1'b1;
+            buf_q[p].damaged[b]  <= entry_i[b].damaged;
+            if (b == 0) begin
+              buf_q[p].band0_at <= entry_i[b].at;
+            end else begin
+              buf_q[p].band1_at <= entry_i[b].at;
+            end
+          end
+        end
+        if (busy_q[p] && open_q[p] && skew_i.valid && skew_i.number == buf_q[p].number) begin
+          buf_q[p].skew_known <= 1'b1;
+          buf_q[p].skew <= skew_i.skew;
+        end
+
+        // band resets and schedule commits complete the open epochs
+        if (open_q[p]) begin
+          buf_q[p].lost <= buf_q[p].lost | time_lost_i;
+          if (cut_now[p]) begin
+            buf_q[p].cut <= 1'b1;
+          end
+        end
+
+        if (release_buf[p]) begin
+          busy_q[p] <= 1'b0;
+          open_q[p] <= 1'b0;
+        end
+      end
+
+      // a new epoch takes the free buffer
+      if (epoch_new && free_slot) begin
+        busy_q[free_index] <= 1'b1;
+        open_q[free_index] <= 1'b1;
+        buf_q[free_index] <= '0;
+        buf_q[free_index].number <= epoch_i.number;
+        buf_q[free_index].band0_index <= epoch_i.band0_index;
+        buf_q[free_index].band1_index <= epoch_i.band1_index;
+        buf_q[free_index].lost <= (band_absent_q & ~{Bands{epoch_commit_i}}) | time_lost_i;
+      end
+
+      // the oldest pointer follows the buffer that will complete next
+      if (release_buf[oldest_q]) begin
+        oldest_q <= !oldest_q;
+      end else if (!busy_q[oldest_q] && epoch_new && free_slot) begin
+        oldest_q <= free_index;
+      end
+    end
+  end
+
+  // STATUS
+  logic [31:0] completed_q;
+  logic [31:0] dropped_q;
+  logic        drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+      dropped_q <= '0;
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= drop_new || drop_full;
+      if (emit_done) begin
+        completed_q <= completed_q + 1'b1;
+      end
+      dropped_q <= dropped_q + 32'(drop_new) + 32'(drop_full);
+    end
+  end
+
+  always_comb begin
+    status_o = '0;
+    status_o.completed = completed_q;
+    status_o.dropped = dropped_q;
+    status_o.band_absent = MaxBands'(band_absent_q);
+    status_o.drop = drop_q;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  OneMatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match));
+
+  OpenIsBusy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (open_q & ~busy_q) == '0);
+
+  WriterOnBusy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit_busy |-> busy_q[emit_bank_q] && !open_q[emit_bank_q]);
+
+  NoWriteToReadBank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read && (match != '0) |-> read_bank != write_bank);
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
+    LatchHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        latch_valid_i[l] && !latch_ready_o[l] |=> latch_valid_i[l] && $stable(
+        latch_i[l]
+    ));
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
