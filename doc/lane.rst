@@ -447,8 +447,8 @@ cycle.
 The cursor is the next sample whose step 3 has not been done, which is the dump sample for a context waiting for its
 update. The epoch closes when every context is accounted for, and the lane then takes the next one. An epoch should
 reach the lane before the ring publishes the block holding its sample, since a context already past that sample can
-only report ``LatchStopped``. An absent entry carries the channel, kind, epoch number and epoch sample, and zero
-elsewhere. Entries of different contexts come out in any order.
+only report ``LatchStopped``. A latch also carries the generation of the pass that took it and the mode in force at
+the epoch sample. An absent entry carries the channel, kind, epoch number and epoch sample, and zero elsewhere. Entries of different contexts come out in any order.
 
 Context RAM
 -----------

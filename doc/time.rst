@@ -150,6 +150,74 @@ valid is low for one cycle, then the number is one higher and both indices are o
 samples) later. The 64-bit sums are taken in two 32-bit steps, which is why valid drops for a cycle. An advance while
 valid is low is a protocol error and is asserted against.
 
+Epoch sample entry and band skew
+--------------------------------
+
+``nen_time_entry`` measures when each band's epoch sample enters the core, and the skew between the two bands. It sits
+beside ``nen_time`` on the same clock and takes the time base, the epoch schedule and the sample stream that each
+band's front end hands to its ring writer (``out_valid_o`` and ``out_o`` of ``nen_fe``). That stream carries every
+index exactly once and in order, with a gap or overflow fill flagged, so an equality compare finds every epoch sample.
+We take the time base in the cycle the front end presents the sample, which is a fixed number of cycles after the
+FIFO pop, the same for both bands.
+
+For each band the unit keeps a watch, an epoch number and the band's index of that epoch. An epoch commit disarms both
+watches, and the first epoch that ``epoch_o`` presents after the commit (number 0 with ``epoch_first`` and its band-1
+index) arms them, together with the period of the commit. In a cycle m in which band b presents the index of its
+watch, and no commit strobe is present:
+
+* ``entry_o[b]`` in cycle m + 1 carries the watch's number, ``TB(m)`` and ``damaged`` when the sample was a gap or an
+  overflow fill;
+* the watch moves to the next epoch, one period later. The 64-bit sum takes two cycles, which the sample spacing
+  covers.
+
+The latest entry of each band is kept. When an entry makes the latest entries of both bands belong to the same epoch,
+``skew_o`` in cycle m + 2 carries that number and the band-1 time minus the band-0 time, the low 64 bits of the
+96-bit difference (signed, 2^-32 sample). A commit forgets the latest entries. Whichever band comes second triggers
+the skew, and two entries of one cycle count as both.
+
+A band reset restarts that band's indices at zero, so its watch is not reached again and the band reports nothing
+until software commits a new epoch group. An epoch whose sample has already gone by when it is armed is never
+reported, and neither are the epochs after it, until the next commit. ``nen_epoch`` marks such an epoch's entry time
+as not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``nen_time_entry``
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - core clock, asynchronous active-low reset
+   * - ``time_i``
+     - in
+     - ``time_t``
+     - ``time_o`` of ``nen_time``
+   * - ``load_i``, ``period_i``
+     - in
+     - 1, 32
+     - ``commit_i.epoch`` and ``cfg_i.epoch_period`` of ``nen_time``, the period taken at the strobe
+   * - ``epoch_i``
+     - in
+     - ``epoch_sched_t``
+     - ``epoch_o`` of ``nen_time``
+   * - ``sample_valid_i``, ``sample_i``
+     - in
+     - 2, 2 x ``fe_sample_t``
+     - the front-end output of each band
+   * - ``entry_o``
+     - out
+     - 2 x ``epoch_entry_t``
+     - entry strobe of each band: number, time base, damaged
+   * - ``skew_o``
+     - out
+     - ``epoch_skew_t``
+     - skew strobe: number and skew
+
+A reset disarms both watches and clears both strobes.
+
 Ports
 -----
 
@@ -227,3 +295,9 @@ or borrows between its 32-bit halves above 2^32, thousands of random commits and
 commit in its first cycle. ``time_event`` drives the event pins at random points between clock edges with steering
 commits in between and checks every record against the reference time base, the drop count under backpressure, the
 epoch schedule and a reset in mid-run.
+
+``time_entry`` runs ``nen_time_entry`` behind ``nen_time`` with two sample streams of one sample every 7 to 9 cycles,
+about one in six flagged, and a reference of the watches above. It checks every entry and skew strobe, cycle by cycle,
+across band indices that cross 2^32, a negative and a positive band-1 offset, a band-1 jump of 100,000 samples that
+the old schedule never reaches, and a schedule whose first index has already gone by. Its periods are 450 and 700
+samples, far below the 1 ms of a real schedule, which the unit does not depend on.

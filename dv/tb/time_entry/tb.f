@@ -1,0 +1,3 @@
+-f rtl/nen_time.f
+dv/tb/time_entry/tb_time_entry.sv
+--top-module tb_time_entry
