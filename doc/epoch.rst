@@ -17,7 +17,8 @@ lanes take an epoch only while it is presented and send their first entry a few 
 open before its first entry arrives.
 
 Entries are taken one per cycle, round-robin among the lanes, so a lane with an entry waiting is passed over at most
-five times. An entry is written into buffer p in the cycle after it is taken when all of these hold:
+five times. A lane's latch FIFO of four entries holds its datapath while full, so the twelve entries of an epoch can
+hold a lane for at most about 72 cycles when all six lanes send at once, once per epoch of at least 1 ms. An entry is written into buffer p in the cycle after it is taken when all of these hold:
 
 * buffer p is open (it holds an epoch whose record set has not started);
 * the entry's epoch number equals the buffer's, and its index equals the buffer's index of the entry's band
