@@ -603,6 +603,31 @@
     foreach (fillers[k]) sync(fillers[k]);
   endtask
 
+  // ==========================================================================
+  // STOP BETWEEN THE EPOCH SAMPLE AND ITS LATCH
+  // ==========================================================================
+
+  // The lane takes an epoch whose sample lies ahead of a running context, then the context is stopped before its
+  // pass reaches the sample. Its entry is absent (disabled) and every other context still accounts for the epoch.
+  task automatic stop_before_latch();
+    chan_cfg_t cfg;
+    int c = 8;
+    int unsigned latches_before;
+    cfg = make_cfg(c, u_ring.published + 1, ModeScalar, 127, rate_step(6.0), 1);
+    start_context(c, cfg);
+    wait_cursor(c, longint'(cfg.start_block) * 512 + 512);
+    sync(c);
+    latches_before = latches_checked;
+    send_epoch((u_ring.published + 3) * 512 + 100, epoch_number++);
+    stop_context(c);
+    sync(c);
+    wait_cycles(100);
+    for (int k = 0; k < Contexts; k++) match_latches(k);
+    check(latches_checked == latches_before + Contexts,
+          $sformatf("stop before the latch: %0d entries checked, expected %0d", latches_checked - latches_before,
+                    Contexts));
+  endtask
+
   task automatic run_scenario();
     fork
       epoch_driver();
@@ -614,4 +639,5 @@
     restart_after_time_loss();
     overrun();
     start_race();
+    stop_before_latch();
   endtask
