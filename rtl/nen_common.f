@@ -1,4 +1,4 @@
-// top: nen_ram_sp nen_ram_1r1w nen_sync nen_reset_sync nen_fifo_async nen_fifo_sync nen_arb_rr
+// top: nen_ram_sp nen_ram_1r1w nen_sync nen_reset_sync nen_fifo_async nen_fifo_sync nen_arb_rr nen_slice nen_slice_grant
 rtl/common/nen_sync.sv
 rtl/common/nen_reset_sync.sv
 rtl/common/nen_ram_sp.sv
@@ -6,3 +6,5 @@ rtl/common/nen_ram_1r1w.sv
 rtl/common/nen_fifo_async.sv
 rtl/common/nen_fifo_sync.sv
 rtl/common/nen_arb_rr.sv
+rtl/common/nen_slice.sv
+rtl/common/nen_slice_grant.sv
