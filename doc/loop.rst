@@ -248,6 +248,23 @@ because the aid only scales the local carrier correction.
 State, queue and pipeline
 -------------------------
 
+The engine is built from one module per stage, all driven by the frame offsets below, which ``nen_loop_pkg`` holds
+with the types that pass between the stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stage
+   * - ``nen_loop``
+     - frame and initialization, issue and slots, state RAM, write-back and update
+   * - ``nen_loop_input``
+     - normalization of each dump and the input queue
+   * - ``nen_loop_disc``
+     - CORDIC operations, cross and dot, and the three discriminators
+   * - ``nen_loop_filter``
+     - the shared gain multiplier and the carrier and code filter sums
+
 State RAM
 ~~~~~~~~~
 

@@ -7,6 +7,8 @@ rtl/common/nen_ram_1r1w.sv
 rtl/common/nen_fifo_async.sv
 rtl/common/nen_fifo_sync.sv
 rtl/common/nen_arb_rr.sv
+rtl/common/nen_slice.sv
+rtl/common/nen_slice_grant.sv
 rtl/fe/nen_fe_capture.sv
 rtl/fe/nen_fe_seq.sv
 rtl/fe/nen_fe_dc.sv
@@ -30,11 +32,15 @@ rtl/lane/nen_chctx.sv
 rtl/lane/nen_lane.sv
 rtl/lane/nen_lane_sched.sv
 rtl/lane/nen_dump_merge.sv
+rtl/loop/nen_loop_pkg.sv
 rtl/loop/nen_loop_norm.sv
 rtl/loop/nen_loop_cordic.sv
 rtl/loop/nen_loop_mul.sv
 rtl/loop/nen_loop_add64.sv
 rtl/loop/nen_loop_queue.sv
+rtl/loop/nen_loop_input.sv
+rtl/loop/nen_loop_disc.sv
+rtl/loop/nen_loop_filter.sv
 rtl/loop/nen_loop.sv
 rtl/time/nen_time.sv
 rtl/dma/nen_dma_fifo.sv
