@@ -1,5 +1,6 @@
 // top: nen_lane
 rtl/nen_pkg.sv
+rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_fifo_sync.sv
 rtl/code/nen_code_words.sv

@@ -1,5 +1,6 @@
 // top: nen_loop
 rtl/nen_pkg.sv
+rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv
 rtl/loop/nen_loop_pkg.sv

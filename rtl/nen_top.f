@@ -2,6 +2,7 @@
 rtl/nen_pkg.sv
 rtl/common/nen_sync.sv
 rtl/common/nen_reset_sync.sv
+rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv
 rtl/common/nen_fifo_async.sv

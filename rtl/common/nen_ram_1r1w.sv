@@ -1,5 +1,7 @@
 // One-read one-write RAM on one clock with read data one cycle after the read.
-module nen_ram_1r1w #(
+module nen_ram_1r1w
+  import nen_ram_pkg::*;
+#(
     parameter int unsigned WORDS = 64,
     parameter int unsigned WIDTH = 64,
     parameter type data_t = logic [WIDTH-1:0],
@@ -17,55 +19,7 @@ module nen_ram_1r1w #(
 
   localparam int unsigned Bits = $bits(data_t);
 
-  // MACRO TABLE
-  // Footprints include the placement halo, in square micrometres.
-  localparam int unsigned MacroKinds = 3;
-
-  function automatic int unsigned macro_words(int unsigned kind);
-    case (kind)
-      0: return 128;  // fakeregfile_128x64
-      1: return 64;  // fakeregfile_64x64
-      default: return 32;  // fakeregfile_32x46
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned kind);
-    case (kind)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_footprint(int unsigned kind);
-    case (kind)
-      0: return 465;
-      1: return 396;
-      default: return 210;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned kind);
-    return ((WORDS + macro_words(kind) - 1) / macro_words(kind)) *
-        ((Bits + macro_bits(kind) - 1) / macro_bits(kind));
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best = 0;
-    for (int unsigned kind = 1; kind < MacroKinds; kind++) begin
-      if (tiles(kind) * macro_footprint(kind) < tiles(best) * macro_footprint(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
-`ifdef NEN_ASAP7_MACROS
-  localparam int unsigned MacroThresholdBits = 4096;
-  localparam bit UseMacros = (WORDS * Bits > MacroThresholdBits);
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
+  localparam bit UseMacros = use_macros(WORDS, Bits);
 
   if (!UseMacros) begin : g_array
 
@@ -88,9 +42,9 @@ module nen_ram_1r1w #(
   end else begin : g_macro
 
     // MACRO TILING
-    localparam int unsigned Kind = pick_macro();
-    localparam int unsigned TileWords = macro_words(Kind);
-    localparam int unsigned TileBits = macro_bits(Kind);
+    localparam int unsigned Kind = pick_macro(RamOneReadOneWrite, WORDS, Bits);
+    localparam int unsigned TileWords = macro_words(RamOneReadOneWrite, Kind);
+    localparam int unsigned TileBits = macro_bits(RamOneReadOneWrite, Kind);
     localparam int unsigned TileAddrWidth = $clog2(TileWords);
     localparam int unsigned Rows = (WORDS + TileWords - 1) / TileWords;
     localparam int unsigned Columns = (Bits + TileBits - 1) / TileBits;

@@ -1,5 +1,7 @@
 // Single-port RAM with one access per cycle and read data one cycle after the read.
-module nen_ram_sp #(
+module nen_ram_sp
+  import nen_ram_pkg::*;
+#(
     parameter int unsigned WORDS = 256,
     parameter int unsigned WIDTH = 32,
     parameter type data_t = logic [WIDTH-1:0],
@@ -16,64 +18,7 @@ module nen_ram_sp #(
 
   localparam int unsigned Bits = $bits(data_t);
 
-  // MACRO TABLE
-  // Footprints include the placement halo, in square micrometres.
-  localparam int unsigned MacroKinds = 6;
-
-  function automatic int unsigned macro_words(int unsigned kind);
-    case (kind)
-      0: return 256;  // fakeram7_256x256
-      1: return 64;  // fakeram7_64x256
-      2: return 2048;  // fakeram7_2048x39
-      3: return 256;  // fakeram_256x128
-      4: return 256;  // fakeram_256x64
-      default: return 512;  // fakeram_512x8
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 256;
-      2: return 39;
-      3: return 128;
-      4: return 64;
-      default: return 8;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_footprint(int unsigned kind);
-    case (kind)
-      0: return 3278;
-      1: return 1892;
-      2: return 4151;
-      3: return 1823;
-      4: return 953;
-      default: return 376;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned kind);
-    return ((WORDS + macro_words(kind) - 1) / macro_words(kind)) *
-        ((Bits + macro_bits(kind) - 1) / macro_bits(kind));
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best = 0;
-    for (int unsigned kind = 1; kind < MacroKinds; kind++) begin
-      if (tiles(kind) * macro_footprint(kind) < tiles(best) * macro_footprint(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
-`ifdef NEN_ASAP7_MACROS
-  localparam int unsigned MacroThresholdBits = 4096;
-  localparam bit UseMacros = (WORDS * Bits > MacroThresholdBits);
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
+  localparam bit UseMacros = use_macros(WORDS, Bits);
 
   if (!UseMacros) begin : g_array
 
@@ -95,9 +40,9 @@ module nen_ram_sp #(
   end else begin : g_macro
 
     // MACRO TILING
-    localparam int unsigned Kind = pick_macro();
-    localparam int unsigned TileWords = macro_words(Kind);
-    localparam int unsigned TileBits = macro_bits(Kind);
+    localparam int unsigned Kind = pick_macro(RamSinglePort, WORDS, Bits);
+    localparam int unsigned TileWords = macro_words(RamSinglePort, Kind);
+    localparam int unsigned TileBits = macro_bits(RamSinglePort, Kind);
     localparam int unsigned TileAddrWidth = $clog2(TileWords);
     localparam int unsigned Rows = (WORDS + TileWords - 1) / TileWords;
     localparam int unsigned Columns = (Bits + TileBits - 1) / TileBits;
