@@ -200,6 +200,10 @@ is the host. ``CFG.code_ram_words`` must equal 4,096.
 * Accesses reach the RAM in grant order, so a read granted after a write to the same word returns the new word.
   The host changes a code only while no channel or acquisition job uses it, because a fill reads its words at times
   that depend on the traffic of the other ports.
+* At the top level each lane port passes a register slice, so the lane sees its grant two cycles after the request
+  at the earliest and at most once every three cycles, and its read data ``CodeRamReadLatency`` cycles after that
+  grant. The top-level chapter gives the details. The limits of this chapter hold at the ports of ``nen_code`` and
+  ``nen_code_ram``.
 * While ``rst_ni`` is low and in the first cycle after it, no port is granted. A request held through the reset is
   granted from the second cycle on. Reads in flight at a reset return no data. The reset does not clear the RAM.
 

@@ -3,7 +3,7 @@ Top level
 
 ``nen_top`` joins the units into the block that the interface chapter describes. Each band is one ``nen_band``: the
 front end, the sample ring, three correlator lanes and their pass scheduler. Everything else is shared by both bands:
-the memory-code RAM, the dump merge, the loop engine, the time base, the record DMA with the command queue, and two
+the memory-code RAM, the dump merge, the loop engine, the time base, the record DMA with the command queue, and the
 register blocks behind one address decoder. Every signal between units is a ``nen_pkg`` type, every port is connected
 by name, and ``CFG`` and the four bus types pass down unchanged.
 
@@ -31,6 +31,73 @@ A sample travels as follows.
 * ``nen_time`` offers each measurement epoch to all six lanes, band 0 with the band-0 index and band 1 with the
   band-1 index, and moves to the next epoch once every lane has taken it. Its event records enter the measurement
   ring through record port 1 of ``nen_dma``.
+
+Registered crossings
+~~~~~~~~~~~~~~~~~~~~
+
+The lanes are placed apart from the shared units, so every handshake between a lane and a shared unit passes a
+register slice in ``nen_top``. No path runs through logic of both sides in one cycle. Valid and ready handshakes use
+``nen_slice``, a two-entry skid buffer with full throughput whose input ready, output valid and output data are all
+registers. The code RAM port uses ``nen_slice_grant``, which keeps the fixed read latency that ``nen_code`` relies
+on. Loop updates are never refused, so a plain register stage serves them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Crossing
+     - Direction
+     - Slice
+     - Timing seen at the lane
+   * - code RAM requests and grants
+     - lane to ``nen_code_ram`` ports 0 to 5 and back
+     - ``nen_slice_grant`` per lane
+     - grant two or more cycles after the request, one grant per three cycles, read data ``CodeRamReadLatency``
+       (3) cycles after the lane's grant as before
+   * - dumps
+     - lane to ``nen_dump_merge``
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - loop updates
+     - ``nen_loop`` to the owning lane
+     - register stage, the lane decoded ahead of it
+     - one cycle more
+   * - NCO commands
+     - ``nen_dma`` to lane
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - command outcomes
+     - lane to ``nen_dma``
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - channel commits
+     - ``nen_regs_chan`` to lane
+     - one ``nen_slice`` carrying the commit and its lane
+     - one cycle more
+   * - epoch offers
+     - ``nen_time`` to every lane
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - epoch latches
+     - lane to the epoch gatherer
+     - ``nen_slice`` per lane
+     - one cycle more
+
+A slice takes an offer whenever it has room, so the shared unit sees its handshake complete before the lane does.
+This changes the following outcomes at the top level, while the unit chapters describe each unit at its own ports.
+
+* A lane's request waits at least two cycles for its grant instead of none, and a lane port is granted at most once
+  every three cycles. Under full load a request is granted within 10 cycles instead of 8. So a fill that reads the
+  code RAM can take up to two cycles more for each word it reads before its queues are primed, at most eight cycles
+  beyond the limits of the code chapter. The host port (port 7) is not sliced.
+* A scalar or hybrid update reaches its lane two cycles later in core time than without the slices, one on the dump
+  and one on the update. The sample at which it takes effect does not change, because the context waits for it.
+* A command reaches the lane's ``cmd_i`` at the earliest one cycle after ``nen_dma`` hands it over, and the late bounds
+  of the lane chapter count from that cycle.
+* ``CH_COMMIT_STATUS.busy`` clears and the commit interrupt fires when the slice takes the commit, one cycle or more
+  before the lane takes it. The loop engine still takes the new generation before the slice is offered the commit.
+* The epoch schedule moves on once the slice of every lane has taken the epoch, so a slice may hold the next epoch
+  while its lane still finishes the previous one.
 
 Units not built yet
 ~~~~~~~~~~~~~~~~~~~
@@ -413,7 +480,8 @@ front end takes the same RF samples from the first index each band popped (``FE_
 built from the IF generator through the front-end model, not from the hardware ring.
 
 Four channels start at block 4 through the registers: PRN 5 on channel 0 (vector) and channel 13 (scalar, loop
-closed in hardware), the LFSR code on channel 40 (vector) and channel 47 (scalar). About 1 ms in, channel 47 is
+closed in hardware), the same 127 chips as a memory code on channel 40 (vector, read from words 200 and 201 of the
+code RAM through the lane's slice) and as the LFSR code on channel 47 (scalar). About 1 ms in, channel 47 is
 stopped and started again a few blocks later as a new track, which must carry generation 3 and start from a reset
 loop state. The model runs the same tracks with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
 and compared field by field, accumulators bit-exact. The test also checks the sequence numbers, the register

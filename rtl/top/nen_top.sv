@@ -46,19 +46,50 @@ module nen_top
   localparam int unsigned RegBlocks = 2;
 
   // ==========================================================================
-  // LANE-SIDE SIGNALS, ONE ENTRY PER LANE OF THE BLOCK
+  // LANE PORTS OF THE BANDS
+  // ==========================================================================
+  // Every handshake between a lane and a shared unit crosses a register slice, so these are the
+  // lane ends and the signals of the next section are the ends at the shared units.
+  logic          [      Lanes-1:0] lane_cmd_valid;
+  logic          [      Lanes-1:0] lane_cmd_ready;
+  nco_cmd_t      [      Lanes-1:0] lane_cmd;
+  logic          [      Lanes-1:0] lane_outcome_valid;
+  logic          [      Lanes-1:0] lane_outcome_ready;
+  cmd_status_t   [      Lanes-1:0] lane_outcome;
+  logic          [      Lanes-1:0] lane_update_valid;
+  loop_update_t                    lane_update;
+  logic          [      Lanes-1:0] lane_commit_valid;
+  logic          [      Lanes-1:0] lane_commit_ready;
+  chan_commit_t                    lane_commit;
+  logic          [      Lanes-1:0] lane_epoch_valid;
+  logic          [      Lanes-1:0] lane_epoch_ready;
+  lane_epoch_t   [      Lanes-1:0] lane_epoch;
+  logic          [      Lanes-1:0] lane_latch_valid;
+  logic          [      Lanes-1:0] lane_latch_ready;
+  epoch_latch_t  [      Lanes-1:0] lane_latch;
+  logic          [      Lanes-1:0] lane_dump_valid;
+  logic          [      Lanes-1:0] lane_dump_ready;
+  dump_t         [      Lanes-1:0] lane_dump;
+  logic          [      Lanes-1:0] lane_code_valid;
+  logic          [      Lanes-1:0] lane_code_ready;
+  code_ram_req_t [      Lanes-1:0] lane_code_req;
+  code_ram_rsp_t [      Lanes-1:0] lane_code_rsp;
+
+  // ==========================================================================
+  // SHARED-UNIT PORTS, ONE ENTRY PER LANE
   // ==========================================================================
   logic          [      Lanes-1:0] cmd_valid;
   logic          [      Lanes-1:0] cmd_ready;
-  nco_cmd_t      [      Lanes-1:0] cmd;
+  nco_cmd_t                        cmd                [Lanes];
   logic          [      Lanes-1:0] status_valid;
   logic          [      Lanes-1:0] status_ready;
-  cmd_status_t   [      Lanes-1:0] status;
-  logic          [      Lanes-1:0] update_valid;
+  cmd_status_t                     status             [Lanes];
   logic          [      Lanes-1:0] commit_valid;
   logic          [      Lanes-1:0] commit_ready;
+  chan_commit_t                    commit;
   logic          [      Lanes-1:0] epoch_valid;
   logic          [      Lanes-1:0] epoch_ready;
+  lane_epoch_t   [      Lanes-1:0] epoch;
   logic          [      Lanes-1:0] dump_valid;
   logic          [      Lanes-1:0] dump_ready;
   dump_t         [      Lanes-1:0] dump;
@@ -78,7 +109,6 @@ module nen_top
   block_num_t    [      Bands-1:0] published_block;
   logic          [      Bands-1:0] overrun;
   logic          [      Bands-1:0] time_lost;
-  lane_epoch_t   [      Bands-1:0] band_epoch;
 
   // Outputs for units not built yet: the epoch gatherer takes the latches, the time base and the
   // measurement port, the lock unit its copy of every dump and the bits port, acquisition its
@@ -99,7 +129,6 @@ module nen_top
   // shared
   loop_update_t                    update;
   logic                            update_any;
-  chan_commit_t                    commit;
   epoch_sched_t                    epoch_sched;
 
   // ==========================================================================
@@ -132,34 +161,187 @@ module nen_top
         .acq_rsp_o           (acq_rsp[b]),
         .hold_valid_i        (1'b0),
         .hold_block_i        ('0),
-        .cmd_valid_i         (cmd_valid[First+:LanesPerBand]),
-        .cmd_ready_o         (cmd_ready[First+:LanesPerBand]),
-        .cmd_i               (cmd[First+:LanesPerBand]),
-        .status_valid_o      (status_valid[First+:LanesPerBand]),
-        .status_ready_i      (status_ready[First+:LanesPerBand]),
-        .status_o            (status[First+:LanesPerBand]),
-        .update_valid_i      (update_valid[First+:LanesPerBand]),
-        .update_i            (update),
-        .commit_valid_i      (commit_valid[First+:LanesPerBand]),
-        .commit_ready_o      (commit_ready[First+:LanesPerBand]),
-        .commit_i            (commit),
-        .epoch_valid_i       (epoch_valid[First+:LanesPerBand]),
-        .epoch_ready_o       (epoch_ready[First+:LanesPerBand]),
-        .epoch_i             (band_epoch[b]),
-        .latch_valid_o       (latch_valid[First+:LanesPerBand]),
-        .latch_ready_i       ({LanesPerBand{1'b1}}),
-        .latch_o             (latch[First+:LanesPerBand]),
-        .dump_valid_o        (dump_valid[First+:LanesPerBand]),
-        .dump_ready_i        (dump_ready[First+:LanesPerBand]),
-        .dump_o              (dump[First+:LanesPerBand]),
-        .code_ram_req_valid_o(code_req_valid[First+:LanesPerBand]),
-        .code_ram_req_ready_i(code_req_ready[First+:LanesPerBand]),
-        .code_ram_req_o      (code_req[First+:LanesPerBand]),
-        .code_ram_rsp_i      (code_rsp[First+:LanesPerBand])
+        .cmd_valid_i         (lane_cmd_valid[First+:LanesPerBand]),
+        .cmd_ready_o         (lane_cmd_ready[First+:LanesPerBand]),
+        .cmd_i               (lane_cmd[First+:LanesPerBand]),
+        .status_valid_o      (lane_outcome_valid[First+:LanesPerBand]),
+        .status_ready_i      (lane_outcome_ready[First+:LanesPerBand]),
+        .status_o            (lane_outcome[First+:LanesPerBand]),
+        .update_valid_i      (lane_update_valid[First+:LanesPerBand]),
+        .update_i            (lane_update),
+        .commit_valid_i      (lane_commit_valid[First+:LanesPerBand]),
+        .commit_ready_o      (lane_commit_ready[First+:LanesPerBand]),
+        .commit_i            (lane_commit),
+        .epoch_valid_i       (lane_epoch_valid[First+:LanesPerBand]),
+        .epoch_ready_o       (lane_epoch_ready[First+:LanesPerBand]),
+        .epoch_i             (lane_epoch[First+:LanesPerBand]),
+        .latch_valid_o       (lane_latch_valid[First+:LanesPerBand]),
+        .latch_ready_i       (lane_latch_ready[First+:LanesPerBand]),
+        .latch_o             (lane_latch[First+:LanesPerBand]),
+        .dump_valid_o        (lane_dump_valid[First+:LanesPerBand]),
+        .dump_ready_i        (lane_dump_ready[First+:LanesPerBand]),
+        .dump_o              (lane_dump[First+:LanesPerBand]),
+        .code_ram_req_valid_o(lane_code_valid[First+:LanesPerBand]),
+        .code_ram_req_ready_i(lane_code_ready[First+:LanesPerBand]),
+        .code_ram_req_o      (lane_code_req[First+:LanesPerBand]),
+        .code_ram_rsp_i      (lane_code_rsp[First+:LanesPerBand])
     );
 
-    assign band_epoch[b].number = epoch_sched.number;
-    assign band_epoch[b].index  = (b == 0) ? epoch_sched.band0_index : epoch_sched.band1_index;
+    for (genvar l = First; l < First + LanesPerBand; l++) begin : g_epoch
+      assign epoch[l].number = epoch_sched.number;
+      assign epoch[l].index  = (b == 0) ? epoch_sched.band0_index : epoch_sched.band1_index;
+    end
+  end
+
+  // ==========================================================================
+  // REGISTER SLICES BETWEEN THE LANES AND THE SHARED UNITS
+  // ==========================================================================
+  // The lanes are placed apart from the shared units, so no handshake between them may run
+  // through logic on both sides in one cycle.
+  for (genvar g = 0; g < Lanes; g++) begin : g_slice
+    nen_slice_grant #(
+        .req_t(code_ram_req_t),
+        .rsp_t(code_ram_rsp_t)
+    ) u_code (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (lane_code_valid[g]),
+        .in_ready_o (lane_code_ready[g]),
+        .in_req_i   (lane_code_req[g]),
+        .in_rsp_o   (lane_code_rsp[g]),
+        .out_valid_o(code_req_valid[g]),
+        .out_ready_i(code_req_ready[g]),
+        .out_req_o  (code_req[g]),
+        .out_rsp_i  (code_rsp[g])
+    );
+
+    nen_slice #(
+        .data_t(dump_t)
+    ) u_dump (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (lane_dump_valid[g]),
+        .in_ready_o (lane_dump_ready[g]),
+        .in_data_i  (lane_dump[g]),
+        .out_valid_o(dump_valid[g]),
+        .out_ready_i(dump_ready[g]),
+        .out_data_o (dump[g])
+    );
+
+    nen_slice #(
+        .data_t(nco_cmd_t)
+    ) u_cmd (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (cmd_valid[g]),
+        .in_ready_o (cmd_ready[g]),
+        .in_data_i  (cmd[g]),
+        .out_valid_o(lane_cmd_valid[g]),
+        .out_ready_i(lane_cmd_ready[g]),
+        .out_data_o (lane_cmd[g])
+    );
+
+    nen_slice #(
+        .data_t(cmd_status_t)
+    ) u_status (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (lane_outcome_valid[g]),
+        .in_ready_o (lane_outcome_ready[g]),
+        .in_data_i  (lane_outcome[g]),
+        .out_valid_o(status_valid[g]),
+        .out_ready_i(status_ready[g]),
+        .out_data_o (status[g])
+    );
+
+    nen_slice #(
+        .data_t(lane_epoch_t)
+    ) u_epoch (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (epoch_valid[g]),
+        .in_ready_o (epoch_ready[g]),
+        .in_data_i  (epoch[g]),
+        .out_valid_o(lane_epoch_valid[g]),
+        .out_ready_i(lane_epoch_ready[g]),
+        .out_data_o (lane_epoch[g])
+    );
+
+    // The epoch gatherer is not built, so every latch is taken at once.
+    nen_slice #(
+        .data_t(epoch_latch_t)
+    ) u_latch (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (lane_latch_valid[g]),
+        .in_ready_o (lane_latch_ready[g]),
+        .in_data_i  (lane_latch[g]),
+        .out_valid_o(latch_valid[g]),
+        .out_ready_i(1'b1),
+        .out_data_o (latch[g])
+    );
+  end
+
+  // Channel commits go to one lane at a time, so one slice carries the commit and its lane.
+  typedef struct packed {
+    logic [Lanes-1:0] lanes;
+    chan_commit_t     commit;
+  } lane_commit_t;
+
+  lane_commit_t commit_in;
+  lane_commit_t commit_out;
+  logic         commit_in_ready;
+  logic         commit_out_valid;
+
+  assign commit_in.lanes   = commit_valid;
+  assign commit_in.commit  = commit;
+  assign commit_ready      = {Lanes{commit_in_ready}};
+  assign lane_commit       = commit_out.commit;
+  assign lane_commit_valid = commit_out_valid ? commit_out.lanes : '0;
+
+  nen_slice #(
+      .data_t(lane_commit_t)
+  ) u_commit_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (commit_valid != '0),
+      .in_ready_o (commit_in_ready),
+      .in_data_i  (commit_in),
+      .out_valid_o(commit_out_valid),
+      .out_ready_i((lane_commit_valid & lane_commit_ready) != '0),
+      .out_data_o (commit_out)
+  );
+
+  // Loop updates are never refused, so a pipeline register is their slice. The owning lane is
+  // decoded ahead of it.
+  int unsigned update_lane;
+  logic [Lanes-1:0] update_valid;
+
+  always_comb begin
+    update_lane = 0;
+    for (int unsigned l = 1; l < Lanes; l++) begin
+      if (32'(update.channel) >= l * Contexts) begin
+        update_lane = l;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < Lanes; g++) begin : g_update
+    assign update_valid[g] = update_any && (update_lane == g);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_update_valid <= '0;
+    end else begin
+      lane_update_valid <= update_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update_any) begin
+      lane_update <= update;
+    end
   end
 
   // ==========================================================================
@@ -235,22 +417,6 @@ module nen_top
       .stale_channel_o(loop_stale_channel)
   );
 
-  // An update goes to the lane that owns its channel, which never refuses it.
-  int unsigned update_lane;
-
-  always_comb begin
-    update_lane = 0;
-    for (int unsigned l = 1; l < Lanes; l++) begin
-      if (32'(update.channel) >= l * Contexts) begin
-        update_lane = l;
-      end
-    end
-  end
-
-  for (genvar g = 0; g < Lanes; g++) begin : g_update
-    assign update_valid[g] = update_any && (update_lane == g);
-  end
-
   // ==========================================================================
   // TIME BASE AND EPOCH SCHEDULE
   // ==========================================================================
@@ -317,8 +483,6 @@ module nen_top
   cmd_level_t                     cmd_level;
   logic                           cmd_status_event;
   logic                           cmd_reject_event;
-  nco_cmd_t                       lane_cmd           [      Lanes];
-  cmd_status_t                    lane_cmd_status    [      Lanes];
   logic                           chan_event_valid;
   channel_t                       chan_event_channel;
 
@@ -330,11 +494,6 @@ module nen_top
   assign rec[1] = time_rec;
   assign rec[2] = '0;
   assign rec[3] = '0;
-
-  for (genvar g = 0; g < Lanes; g++) begin : g_cmd
-    assign cmd[g] = lane_cmd[g];
-    assign lane_cmd_status[g] = status[g];
-  end
 
   nen_dma #(
       .CFG      (CFG),
@@ -364,10 +523,10 @@ module nen_top
       .cmd_reject_event_o  (cmd_reject_event),
       .lane_cmd_valid_o    (cmd_valid),
       .lane_cmd_ready_i    (cmd_ready),
-      .lane_cmd_o          (lane_cmd),
+      .lane_cmd_o          (cmd),
       .lane_status_valid_i (status_valid),
       .lane_status_ready_o (status_ready),
-      .lane_status_i       (lane_cmd_status),
+      .lane_status_i       (status),
       .chan_event_valid_i  (chan_event_valid),
       .chan_event_channel_i(chan_event_channel),
       .band_time_lost_i    (time_lost)
@@ -469,14 +628,31 @@ module nen_top
   UpdateOwned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_any |-> update_valid != '0);
 
+  UpdateNextCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_any |=> lane_update_valid == $past(
+      update_valid
+  ) && lane_update == $past(
+      update
+  ));
+
+  // The commit slice is shared, which needs commits for one lane at a time.
+  CommitOneLane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(commit_valid));
+
   EpochAdvanceOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_advance |=> !epoch_advance);
 
   for (genvar g = 0; g < Lanes; g++) begin : g_sva
     LaneDumpHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dump_valid[g] && !dump_ready[g] |=> dump_valid[g] && $stable(
-        dump[g]
+        lane_dump_valid[g] && !lane_dump_ready[g] |=> lane_dump_valid[g] && $stable(
+        lane_dump[g]
+    ));
+
+    LaneStatusHeld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_outcome_valid[g] && !lane_outcome_ready[g] |=> lane_outcome_valid[g] && $stable(
+        lane_outcome[g]
     ));
 
     CommitHeld :

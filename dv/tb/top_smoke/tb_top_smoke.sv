@@ -10,6 +10,7 @@ module tb_top_smoke;
   localparam longint WatchdogCycles = 4_000_000;
   localparam longint RunSamples = 112_000;  // band-0 samples before the records are read
   localparam longint StartBlock = 4;
+  localparam int unsigned MemoryCodeBase = 200;  // code RAM word of the memory copy of the short code
   localparam int unsigned Bands = 2;
   localparam real SampleRate = 48.0e6;
   localparam real ChipRate = 1.023e6;
@@ -277,6 +278,23 @@ module tb_top_smoke;
     return code;
   endfunction
 
+  // The same 127 chips as a memory code, so a lane reads the code RAM through its slice.
+  function automatic code_cfg_t memory_code();
+    code_cfg_t code = '0;
+    code.source = CodeMemory;
+    code.memory_base = CodeRamAddrWidth'(MemoryCodeBase);
+    code.length = 16'd127;
+    return code;
+  endfunction
+
+  function automatic logic [63:0] memory_code_word(int w);
+    logic [63:0] word = '0;
+    for (int j = 0; j < 64; j++) begin
+      if (64 * w + j < 127) word[j] = model_code_chip(short_code(), 1'b0, 64 * w + j) != 0;
+    end
+    return word;
+  endfunction
+
   function automatic real frac_of(real x);
     return x - $floor(x);
   endfunction
@@ -428,6 +446,11 @@ module tb_top_smoke;
   // Code RAM words written through the host window read back unchanged.
   task automatic code_ram_check();
     logic [31:0] data;
+    for (int w = 0; w < 2; w++) begin
+      logic [63:0] word = memory_code_word(w);
+      wr(ChanBlock + CodeWindow + 8 * (MemoryCodeBase + w), word[31:0]);
+      wr(ChanBlock + CodeWindow + 8 * (MemoryCodeBase + w) + 4, word[63:32]);
+    end
     for (int w = 0; w < 8; w++) begin
       int unsigned word = 4000 + 13 * w;
       wr(ChanBlock + CodeWindow + 8 * word, 32'h1357_0000 + w);
@@ -775,7 +798,9 @@ module tb_top_smoke;
     end
     loop_model = nen_model_loop_new();
 
-    // channels: C/A PRN 5 on band 0 in vector and scalar mode, the short code on band 1 likewise
+    // channels: C/A PRN 5 on band 0 in vector and scalar mode, the short code on band 1 likewise,
+    // read from the code RAM on the vector channel
+    for (int w = 0; w < 2; w++) nen_model_code_ram_write(MemoryCodeBase + w, memory_code_word(w));
     c.generation = 1;
     c.limit = 64'h7fff_ffff_ffff_ffff;
     c.channel = 0;
@@ -789,7 +814,7 @@ module tb_top_smoke;
     c.channel = 40;
     c.band = 1;
     c.min_dumps = 8;
-    c.cfg = truth_cfg(1, u_rf1.generator, 0, short_code(), ModeVector, 2, StartBlock);
+    c.cfg = truth_cfg(1, u_rf1.generator, 0, memory_code(), ModeVector, 2, StartBlock);
     chans.push_back(c);
     c.channel = 47;
     c.min_dumps = 3;
