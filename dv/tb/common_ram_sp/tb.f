@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/nen_common.f
 dv/tb/common_ram_sp/tb_ram_sp_checker.sv
 dv/tb/common_ram_sp/tb_common_ram_sp.sv

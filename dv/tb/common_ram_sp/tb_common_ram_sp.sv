@@ -2,7 +2,8 @@
 module tb_common_ram_sp;
   timeunit 1ps; timeprecision 1ps;
 
-  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned TbHalfPeriod = 1302;
+  localparam longint unsigned TbWatchdogCycles = 400000;
 
   typedef struct packed {
     logic [47:0] phase;
@@ -10,18 +11,10 @@ module tb_common_ram_sp;
     logic [5:0]  flags;
   } state_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  `include "nen_tb_base.svh"
+
   logic pause = 1'b0;
   logic finish = 1'b0;
-  int unsigned cycles = 0;
-
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   // RAMS UNDER TEST
   logic [5:0] done;
@@ -96,19 +89,13 @@ module tb_common_ram_sp;
   // Requests pause around each reset, which is released between a rising and
   // a falling edge so that the next cycle carries an access.
   initial begin
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #500 rst_n = 1'b1;
+    tb_reset(1, 3, 500);
 
     repeat (4) begin
       repeat ($urandom_range(6000, 2000)) @(posedge clk);
       pause = 1'b1;
       repeat (2) @(posedge clk);
-      #($urandom_range(2500, 100));
-      rst_n = 1'b0;
-      repeat ($urandom_range(3, 1)) @(posedge clk);
-      #($urandom_range(1200, 100));
-      rst_n = 1'b1;
+      tb_reset($urandom_range(2500, 100), $urandom_range(3, 1), $urandom_range(1200, 100));
       pause = 1'b0;
     end
     finish = 1'b1;

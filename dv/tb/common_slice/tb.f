@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/nen_common.f
 dv/tb/common_slice/tb_slice_checker.sv
 dv/tb/common_slice/tb_slice_grant_checker.sv

@@ -4,20 +4,14 @@ module tb_common_slice;
 
   localparam int unsigned Cycles = 100000;
   localparam int unsigned Resets = 6;
+  localparam int unsigned TbHalfPeriod = 1302;
+  localparam longint unsigned TbWatchdogCycles = 2 * Cycles;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  `include "nen_tb_base.svh"
+
   int unsigned in_percent = 50;
   int unsigned out_percent = 50;
   logic checking = 1'b0;
-  int unsigned cycles = 0;
-
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > 2 * Cycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   typedef struct packed {
     logic [6:0]   channel;
@@ -93,21 +87,15 @@ module tb_common_slice;
   endtask
 
   initial begin
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #500 checking = 1'b1;
-    rst_n = 1'b1;
+    tb_reset(1, 3, 500);
+    checking = 1'b1;
 
     for (int unsigned step = 0; step < 30; step++) begin
       in_percent  = (step % 6 == 0) ? 100 : $urandom_range(100, 5);
       out_percent = (step % 6 == 0) ? 100 : $urandom_range(100, 5);
       repeat (Cycles / 30) @(posedge clk);
       if (step % 5 == 2) begin
-        #($urandom_range(2000, 100));
-        rst_n = 1'b0;
-        repeat ($urandom_range(3, 1)) @(posedge clk);
-        #($urandom_range(2000, 100));
-        rst_n = 1'b1;
+        tb_reset($urandom_range(2000, 100), $urandom_range(3, 1), $urandom_range(2000, 100));
       end
     end
 

@@ -17,30 +17,13 @@ module tb_loop_jitter;
   );
   import "DPI-C" function int jitter_close();
 
-  import "DPI-C" function void loop_dpi_reset();
-  import "DPI-C" function void loop_dpi_coef(
-    input int channel,
-    input int coef[17]
-  );
-  import "DPI-C" function void loop_dpi_commit(
-    input int channel,
-    input int generation
-  );
-  import "DPI-C" function int loop_dpi_process(
-    input int channel,
-    input int generation,
-    input int mode,
-    input int valid,
-    input int acc[6],
-    output int carr,
-    output longint code
-  );
-
-  localparam longint unsigned Watchdog = 5_000_000;
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 5_000_000;
   localparam int Generation = 1;
 
-  logic clk;
-  logic rst_n;
+  `define NEN_TB_LOOP_DPI
+  `include "nen_tb_base.svh"
+
   logic dump_valid;
   logic dump_ready;
   dump_t dump;
@@ -75,10 +58,6 @@ module tb_loop_jitter;
       .stale_channel_o(stale_channel)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  longint unsigned cycle;
   int channels;
   int dumps;
   int expected_carr[72];
@@ -86,15 +65,6 @@ module tb_loop_jitter;
   bit pending[72];
   int received;
   int checks;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > Watchdog) $fatal(1, "loop_jitter: watchdog expired");
-    end
-  end
 
   // UPDATES
   // Each update is checked against the reference model and then steers the correlator model.

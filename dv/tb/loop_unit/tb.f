@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/nen_loop.f
 dv/tb/loop_unit/loop_model.c
 dv/tb/loop_unit/loop_dpi.c

@@ -2,28 +2,9 @@
 module tb_loop_unit;
   import nen_pkg::*;
 
-  import "DPI-C" function void loop_dpi_reset();
-  import "DPI-C" function void loop_dpi_coef(
-    input int channel,
-    input int coef[17]
-  );
-  import "DPI-C" function void loop_dpi_commit(
-    input int channel,
-    input int generation
-  );
-  import "DPI-C" function int loop_dpi_process(
-    input int channel,
-    input int generation,
-    input int mode,
-    input int valid,
-    input int acc[6],
-    output int carr,
-    output longint code
-  );
-  import "DPI-C" function int loop_dpi_range_errors();
-
   localparam int unsigned Channels = nen_channels(NEN_CFG_DEFAULT);
-  localparam longint unsigned Watchdog = 400_000;
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 400_000;
   localparam int unsigned InitCycles = 2 * Channels;
   localparam int unsigned LatencyMin = 59;
   localparam int unsigned LatencyMax = 74;
@@ -37,12 +18,13 @@ module tb_loop_unit;
   localparam int OutStale = 2;
   localparam int OutEither = 3;  // update or stale, a commit raced the dump
 
+  `define NEN_TB_LOOP_DPI
+  `include "nen_tb_base.svh"
+
   // ==========================================================================
   // DUT
   // ==========================================================================
 
-  logic clk;
-  logic rst_n;
   logic dump_valid;
   logic dump_ready;
   dump_t dump;
@@ -77,9 +59,6 @@ module tb_loop_unit;
       .stale_channel_o(stale_channel)
   );
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
   // ==========================================================================
   // RANDOM NUMBERS
   // ==========================================================================
@@ -112,11 +91,10 @@ module tb_loop_unit;
     int     carr;
     longint code;
     longint accepted;
-    bit     timed;    // accepted is the cycle of acceptance
+    bit     timed;       // accepted is the cycle of acceptance
   } outcome_t;
 
   outcome_t expected[$];
-  longint unsigned cycle;
   longint unsigned last_event;
   int checks;
   int updates_seen;
@@ -142,10 +120,6 @@ module tb_loop_unit;
   initial
     forever begin
       @(posedge clk);
-      cycle <= cycle + 1;
-      if (cycle > Watchdog) begin
-        fail("watchdog expired");
-      end
       if (rst_n && (update_valid || stale_valid)) begin
         outcome_t e;
         int latency;
@@ -156,8 +130,8 @@ module tb_loop_unit;
           fail($sformatf("output with nothing expected (channel %0d)", update.channel));
         end
         if (update_valid && stale_valid) begin
-          fail($sformatf("update of ch %0d and drop of ch %0d in one cycle", update.channel,
-                         stale_channel));
+          fail($sformatf(
+               "update of ch %0d and drop of ch %0d in one cycle", update.channel, stale_channel));
         end
         e = expected.pop_front();
         latency = int'(cycle + 1 - e.accepted);
@@ -167,20 +141,28 @@ module tb_loop_unit;
         end
         if (stale_valid) unplaced_stales.push_back(cycle + 1);
         if (update_valid && int'((cycle + 1) % FrameCycles) != output_phase) begin
-          fail($sformatf("update at frame cycle %0d, earlier outputs at %0d", (cycle + 1) % FrameCycles,
-                         output_phase));
+          fail($sformatf(
+               "update at frame cycle %0d, earlier outputs at %0d",
+               (cycle + 1) % FrameCycles,
+               output_phase
+               ));
         end
         while (output_phase_known && unplaced_stales.size() > 0) begin
           longint unsigned at;
           at = unplaced_stales.pop_front();
           if (int'(at % FrameCycles) != output_phase) begin
-            fail($sformatf("stale pulse at frame cycle %0d, updates at %0d (%0d cycles after an issue)",
-                           at % FrameCycles, output_phase, IssueToOutput));
+            fail($sformatf(
+                 "stale pulse at frame cycle %0d, updates at %0d (%0d cycles after an issue)",
+                 at % FrameCycles,
+                 output_phase,
+                 IssueToOutput
+                 ));
           end
           stale_timing_checks++;
         end
         if (stale_valid && e.timed && latency < int'(LatencyMin)) begin
-          fail($sformatf("stale pulse %0d cycles after acceptance, at least %0d", latency, LatencyMin));
+          fail($sformatf(
+               "stale pulse %0d cycles after acceptance, at least %0d", latency, LatencyMin));
         end
         if (latency > max_latency) max_latency = latency;
         if (latency < min_latency) min_latency = latency;
@@ -660,8 +642,13 @@ module tb_loop_unit;
     drain();
     if (stales_seen == 0) fail("no stale output for a dump of an old generation");
     if (min_latency < int'(LatencyMin) || max_latency > int'(LatencyMax)) begin
-      fail($sformatf("idle stale pulse %0d to %0d cycles after acceptance, specified %0d to %0d",
-                     min_latency, max_latency, LatencyMin, LatencyMax));
+      fail($sformatf(
+           "idle stale pulse %0d to %0d cycles after acceptance, specified %0d to %0d",
+           min_latency,
+           max_latency,
+           LatencyMin,
+           LatencyMax
+           ));
     end
 
     // stale dumps on every channel, back to back and with gaps, one pulse each
@@ -678,8 +665,11 @@ module tb_loop_unit;
       stream(items, 1'b0);
       drain();
       if (stales_seen - stales_before != Channels - (Channels + 2 - round) / 3) begin
-        fail($sformatf("%0d stale pulses for %0d stale dumps", stales_seen - stales_before,
-                       Channels - (Channels + 2 - round) / 3));
+        fail($sformatf(
+             "%0d stale pulses for %0d stale dumps",
+             stales_seen - stales_before,
+             Channels - (Channels + 2 - round) / 3
+             ));
       end
     end
 
@@ -866,7 +856,6 @@ module tb_loop_unit;
 
   initial begin
     rng_state = 64'h9E3779B97F4A7C15;
-    cycle = 0;
     last_event = 0;
     checks = 0;
     updates_seen = 0;
