@@ -93,10 +93,10 @@ Ports
      - quantization error of the latest PPS edge, 2^-32 sample, updated in the edge cycle and held until the next
    * - ``irq_o``
      - out
-     - 4
+     - 6
      - ``clk_i``
      - level interrupts: 0 time base and events, 1 record rings, 2 command queue (``nen_regs``), 3 bands and
-       channels (``nen_regs_chan``)
+       channels (``nen_regs_chan``), 4 acquisition, 5 lock detection and epochs (low until those blocks are built)
 
 Clocks and resets
 -----------------

@@ -125,7 +125,7 @@ Register windows
 ----------------
 
 The AXI4-Lite slave passes through ``nen_axil_demux``, which serves one transaction at a time and hands it to the
-block whose window holds its address. A block sees the offset within its window. An address in no window answers
+block whose window holds its address. There are four windows of 64 KB. A block sees the offset within its window. An address in no window answers
 SLVERR from the decoder itself, with read data zero. Reads and writes that wait together are served alternately.
 Every ready and valid of the decoder is a decode of its state register, so all are low in reset.
 
@@ -142,6 +142,14 @@ Every ready and valid of the decoder is a decode of its state register, so all a
    * - 0x1_0000 to 0x1_FFFF
      - ``nen_regs_chan``
      - front ends and band status, channel staging and commit, loop coefficients, memory-code window, interrupt 3
+   * - 0x2_0000 to 0x2_FFFF
+     - acquisition (``nen_acq``)
+     - job queue, results and interrupt 4. Until the unit is built, ``nen_axil_error`` answers every access with
+       SLVERR and read data zero, and ``irq_o[4]`` stays low.
+   * - 0x3_0000 to 0x3_FFFF
+     - tracking (``nen_lock`` with the epoch gatherer's status)
+     - lock detection, epochs and interrupt 5. Until the units are built, ``nen_axil_error`` answers every access with
+       SLVERR and read data zero, and ``irq_o[5]`` stays low.
    * - any other address
      - decoder
      - SLVERR
@@ -485,7 +493,8 @@ code RAM through the lane's slice) and as the LFSR code on channel 47 (scalar). 
 stopped and started again a few blocks later as a new track, which must carry generation 3 and start from a reset
 loop state. The model runs the same tracks with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
 and compared field by field, accumulators bit-exact. The test also checks the sequence numbers, the register
-read-back, both register windows, SLVERR for unmapped, read-only, write-only, partial and refused accesses, the
+read-back, the first two register windows, SLVERR with read data zero from the acquisition and tracking windows, SLVERR for
+unmapped, read-only, write-only, partial and refused accesses, ``irq_o[4]`` and ``irq_o[5]`` low throughout, the
 memory-code window, the commit interrupt, the reset value, access type and writable bits of every register in
 ``sw/nen_regs_chan.h``, the front-end restart (one flush, no counted restart, overflow samples from the start of the
 first block), that no time loss, overrun, gap, drop or stale dump occurred, that each channel's prompt power is above
@@ -498,7 +507,7 @@ in host memory.
    * - Test
      - Result
    * - ``top_smoke``, 2.3 ms of band 0
-     - passes with 652 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
+     - passes with 654 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
        stop and 5 after the restart on channel 47. About 100 s of simulation at 24 us of simulated time per second.
 
 Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, commands

@@ -54,5 +54,6 @@ rtl/regs/nen_regs_chan_gen.sv
 rtl/regs/nen_regs_chan_band.sv
 rtl/regs/nen_regs_chan.sv
 rtl/top/nen_axil_demux.sv
+rtl/top/nen_axil_error.sv
 rtl/top/nen_band.sv
 rtl/top/nen_top.sv

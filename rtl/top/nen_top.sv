@@ -9,7 +9,7 @@ module nen_top
     parameter type axi_rsp_t = nen_pkg::axi_rsp_t,
     localparam int unsigned Bands = CFG.bands,
     localparam int unsigned Events = CFG.event_inputs,
-    localparam int unsigned IrqLines = 4
+    localparam int unsigned IrqLines = 6
 ) (
     // sample domains
     input logic [Bands-1:0]                      sample_clk_i,
@@ -43,7 +43,7 @@ module nen_top
   localparam int unsigned CodePorts = Lanes + 2;
   localparam int unsigned CodePortAcq = Lanes;
   localparam int unsigned CodePortHost = Lanes + 1;
-  localparam int unsigned RegBlocks = 2;
+  localparam int unsigned RegBlocks = 4;  // general, channels, acquisition, tracking
 
   // ==========================================================================
   // LANE PORTS OF THE BANDS
@@ -542,8 +542,8 @@ module nen_top
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t),
       .SLAVES    (RegBlocks),
-      .BASE      ({32'h0001_0000, 32'h0000_0000}),
-      .SIZE      ({32'h0001_0000, 32'h0001_0000})
+      .BASE      ({32'h0003_0000, 32'h0002_0000, 32'h0001_0000, 32'h0000_0000}),
+      .SIZE      ({4{32'h0001_0000}})
   ) u_demux (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -616,6 +616,22 @@ module nen_top
       .code_ram_req_o      (code_req[CodePortHost]),
       .code_ram_rsp_i      (code_rsp[CodePortHost])
   );
+
+  // Acquisition and the tracking block (lock detection and epoch gatherer status) are not built,
+  // so their windows answer SLVERR and their interrupt lines stay low.
+  for (genvar k = 2; k < RegBlocks; k++) begin : g_absent_block
+    nen_axil_error #(
+        .axil_req_t(axil_req_t),
+        .axil_rsp_t(axil_rsp_t)
+    ) u_error (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .axil_req_i(block_req[k]),
+        .axil_rsp_o(block_rsp[k])
+    );
+  end
+
+  assign irq_o[5:4] = '0;
 
   // ==========================================================================
   // ASSERTIONS

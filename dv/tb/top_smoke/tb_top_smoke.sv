@@ -169,7 +169,7 @@ module tb_top_smoke;
   axi_rsp_t                      axi_rsp;
   logic                          pps;
   logic      [PpsErrorWidth-1:0] pps_error;
-  logic      [              3:0] irq;
+  logic      [              5:0] irq;
 
   nen_axil_host #(
       .SEED(7)
@@ -218,6 +218,11 @@ module tb_top_smoke;
     checks++;
     if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
   endfunction
+
+  // Acquisition and tracking are not built, so their interrupt lines must stay low.
+  always @(posedge clk) begin
+    if (rst_n && irq[5:4] != 2'b00) $fatal(1, "[cycle %0d] interrupt line 4 or 5 raised", cycle);
+  end
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -499,8 +504,15 @@ module tb_top_smoke;
     logic [31:0] data;
     rd(RegId, data);
     check(data == 32'h4E454E41, $sformatf("ID reads %h", data));
+    // the acquisition and tracking windows, and an address beyond every window
     rd(32'h0002_0000, data, RespSlverr);
+    check(data == 0, $sformatf("acquisition window reads %h with its error", data));
     wr(32'h0002_0040, 32'h1, RespSlverr);
+    wr(32'h0003_FFFC, 32'hFFFF_FFFF, RespSlverr);
+    rd(32'h0003_0010, data, RespSlverr);
+    check(data == 0, $sformatf("tracking window reads %h with its error", data));
+    rd(32'h0004_0000, data, RespSlverr);
+    wr(32'h8000_0000, 32'h1, RespSlverr);
     rd(ChanBlock + 32'h0300, data, RespSlverr);
     rd(ChanBlock + RegChCommit, data, RespSlverr);
     wr(ChanBlock + RegLoopStale, 32'h0, RespSlverr);
