@@ -36,7 +36,7 @@ Registered crossings
 ~~~~~~~~~~~~~~~~~~~~
 
 The lanes are placed apart from the shared units, so every handshake between a lane and a shared unit passes a
-register slice in ``nen_top``. No path runs through logic of both sides in one cycle. Valid and ready handshakes use
+register slice in ``nen_lane_crossing``, which sits between the two bands and the shared units in ``nen_top``. No path runs through logic of both sides in one cycle. Valid and ready handshakes use
 ``nen_slice``, a two-entry skid buffer with full throughput whose input ready, output valid and output data are all
 registers. The code RAM port uses ``nen_slice_grant``, which keeps the fixed read latency that ``nen_code`` relies
 on. Loop updates are never refused, so a plain register stage serves them.
@@ -89,7 +89,8 @@ This changes the following outcomes at the top level, while the unit chapters de
 * A lane's request waits at least two cycles for its grant instead of none, and a lane port is granted at most once
   every three cycles. Under full load a request is granted within 10 cycles instead of 8. So a fill that reads the
   code RAM can take up to two cycles more for each word it reads before its queues are primed, at most eight cycles
-  beyond the limits of the code chapter. The host port (port 7) is not sliced.
+  beyond the limits of the code chapter. This bound follows from the slice timing and has not been measured, because
+  ``code_fill`` runs ``nen_code`` on ``nen_code_ram`` without the slices. The host port (port 7) is not sliced.
 * A scalar or hybrid update reaches its lane two cycles later in core time than without the slices, one on the dump
   and one on the update. The sample at which it takes effect does not change, because the context waits for it.
 * A command reaches the lane's ``cmd_i`` at the earliest one cycle after ``nen_dma`` hands it over, and the late bounds

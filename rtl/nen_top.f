@@ -56,4 +56,5 @@ rtl/regs/nen_regs_chan.sv
 rtl/top/nen_axil_demux.sv
 rtl/top/nen_axil_error.sv
 rtl/top/nen_band.sv
+rtl/top/nen_lane_crossing.sv
 rtl/top/nen_top.sv

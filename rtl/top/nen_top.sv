@@ -37,7 +37,6 @@ module nen_top
 
   localparam int unsigned LanesPerBand = CFG.lanes_per_band;
   localparam int unsigned Lanes = Bands * LanesPerBand;
-  localparam int unsigned Contexts = CFG.contexts_per_lane;
   localparam int unsigned Rings = CFG.record_rings;
   localparam int unsigned RecordPorts = 4;
   localparam int unsigned CodePorts = Lanes + 2;
@@ -196,153 +195,61 @@ module nen_top
   // ==========================================================================
   // REGISTER SLICES BETWEEN THE LANES AND THE SHARED UNITS
   // ==========================================================================
-  // The lanes are placed apart from the shared units, so no handshake between them may run
-  // through logic on both sides in one cycle.
-  for (genvar g = 0; g < Lanes; g++) begin : g_slice
-    nen_slice_grant #(
-        .req_t(code_ram_req_t),
-        .rsp_t(code_ram_rsp_t)
-    ) u_code (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (lane_code_valid[g]),
-        .in_ready_o (lane_code_ready[g]),
-        .in_req_i   (lane_code_req[g]),
-        .in_rsp_o   (lane_code_rsp[g]),
-        .out_valid_o(code_req_valid[g]),
-        .out_ready_i(code_req_ready[g]),
-        .out_req_o  (code_req[g]),
-        .out_rsp_i  (code_rsp[g])
-    );
-
-    nen_slice #(
-        .data_t(dump_t)
-    ) u_dump (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (lane_dump_valid[g]),
-        .in_ready_o (lane_dump_ready[g]),
-        .in_data_i  (lane_dump[g]),
-        .out_valid_o(dump_valid[g]),
-        .out_ready_i(dump_ready[g]),
-        .out_data_o (dump[g])
-    );
-
-    nen_slice #(
-        .data_t(nco_cmd_t)
-    ) u_cmd (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (cmd_valid[g]),
-        .in_ready_o (cmd_ready[g]),
-        .in_data_i  (cmd[g]),
-        .out_valid_o(lane_cmd_valid[g]),
-        .out_ready_i(lane_cmd_ready[g]),
-        .out_data_o (lane_cmd[g])
-    );
-
-    nen_slice #(
-        .data_t(cmd_status_t)
-    ) u_status (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (lane_outcome_valid[g]),
-        .in_ready_o (lane_outcome_ready[g]),
-        .in_data_i  (lane_outcome[g]),
-        .out_valid_o(status_valid[g]),
-        .out_ready_i(status_ready[g]),
-        .out_data_o (status[g])
-    );
-
-    nen_slice #(
-        .data_t(lane_epoch_t)
-    ) u_epoch (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (epoch_valid[g]),
-        .in_ready_o (epoch_ready[g]),
-        .in_data_i  (epoch[g]),
-        .out_valid_o(lane_epoch_valid[g]),
-        .out_ready_i(lane_epoch_ready[g]),
-        .out_data_o (lane_epoch[g])
-    );
-
-    // The epoch gatherer is not built, so every latch is taken at once.
-    nen_slice #(
-        .data_t(epoch_latch_t)
-    ) u_latch (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (lane_latch_valid[g]),
-        .in_ready_o (lane_latch_ready[g]),
-        .in_data_i  (lane_latch[g]),
-        .out_valid_o(latch_valid[g]),
-        .out_ready_i(1'b1),
-        .out_data_o (latch[g])
-    );
-  end
-
-  // Channel commits go to one lane at a time, so one slice carries the commit and its lane.
-  typedef struct packed {
-    logic [Lanes-1:0] lanes;
-    chan_commit_t     commit;
-  } lane_commit_t;
-
-  lane_commit_t commit_in;
-  lane_commit_t commit_out;
-  logic         commit_in_ready;
-  logic         commit_out_valid;
-
-  assign commit_in.lanes   = commit_valid;
-  assign commit_in.commit  = commit;
-  assign commit_ready      = {Lanes{commit_in_ready}};
-  assign lane_commit       = commit_out.commit;
-  assign lane_commit_valid = commit_out_valid ? commit_out.lanes : '0;
-
-  nen_slice #(
-      .data_t(lane_commit_t)
-  ) u_commit_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (commit_valid != '0),
-      .in_ready_o (commit_in_ready),
-      .in_data_i  (commit_in),
-      .out_valid_o(commit_out_valid),
-      .out_ready_i((lane_commit_valid & lane_commit_ready) != '0),
-      .out_data_o (commit_out)
+  // The epoch gatherer is not built, so every latch is taken at once.
+  nen_lane_crossing #(
+      .CFG(CFG)
+  ) u_crossing (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lane_cmd_valid_o(lane_cmd_valid),
+      .lane_cmd_ready_i(lane_cmd_ready),
+      .lane_cmd_o(lane_cmd),
+      .lane_status_valid_i(lane_outcome_valid),
+      .lane_status_ready_o(lane_outcome_ready),
+      .lane_status_i(lane_outcome),
+      .lane_update_valid_o(lane_update_valid),
+      .lane_update_o(lane_update),
+      .lane_commit_valid_o(lane_commit_valid),
+      .lane_commit_ready_i(lane_commit_ready),
+      .lane_commit_o(lane_commit),
+      .lane_epoch_valid_o(lane_epoch_valid),
+      .lane_epoch_ready_i(lane_epoch_ready),
+      .lane_epoch_o(lane_epoch),
+      .lane_latch_valid_i(lane_latch_valid),
+      .lane_latch_ready_o(lane_latch_ready),
+      .lane_latch_i(lane_latch),
+      .lane_dump_valid_i(lane_dump_valid),
+      .lane_dump_ready_o(lane_dump_ready),
+      .lane_dump_i(lane_dump),
+      .lane_code_valid_i(lane_code_valid),
+      .lane_code_ready_o(lane_code_ready),
+      .lane_code_req_i(lane_code_req),
+      .lane_code_rsp_o(lane_code_rsp),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_o(cmd_ready),
+      .cmd_i(cmd),
+      .status_valid_o(status_valid),
+      .status_ready_i(status_ready),
+      .status_o(status),
+      .update_valid_i(update_any),
+      .update_i(update),
+      .commit_valid_i(commit_valid),
+      .commit_ready_o(commit_ready),
+      .commit_i(commit),
+      .epoch_valid_i(epoch_valid),
+      .epoch_ready_o(epoch_ready),
+      .epoch_i(epoch),
+      .latch_valid_o(latch_valid),
+      .latch_ready_i({Lanes{1'b1}}),
+      .latch_o(latch),
+      .dump_valid_o(dump_valid),
+      .dump_ready_i(dump_ready),
+      .dump_o(dump),
+      .code_valid_o(code_req_valid[Lanes-1:0]),
+      .code_ready_i(code_req_ready[Lanes-1:0]),
+      .code_req_o(code_req[Lanes-1:0]),
+      .code_rsp_i(code_rsp[Lanes-1:0])
   );
-
-  // Loop updates are never refused, so a pipeline register is their slice. The owning lane is
-  // decoded ahead of it.
-  int unsigned update_lane;
-  logic [Lanes-1:0] update_valid;
-
-  always_comb begin
-    update_lane = 0;
-    for (int unsigned l = 1; l < Lanes; l++) begin
-      if (32'(update.channel) >= l * Contexts) begin
-        update_lane = l;
-      end
-    end
-  end
-
-  for (genvar g = 0; g < Lanes; g++) begin : g_update
-    assign update_valid[g] = update_any && (update_lane == g);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_update_valid <= '0;
-    end else begin
-      lane_update_valid <= update_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (update_any) begin
-      lane_update <= update;
-    end
-  end
 
   // ==========================================================================
   // CODE RAM
@@ -638,45 +545,10 @@ module nen_top
   // ==========================================================================
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  UpdateOneLane :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(update_valid));
-
-  UpdateOwned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) update_any |-> update_valid != '0);
-
-  UpdateNextCycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) update_any |=> lane_update_valid == $past(
-      update_valid
-  ) && lane_update == $past(
-      update
-  ));
-
-  // The commit slice is shared, which needs commits for one lane at a time.
-  CommitOneLane :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(commit_valid));
-
   EpochAdvanceOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_advance |=> !epoch_advance);
 
   for (genvar g = 0; g < Lanes; g++) begin : g_sva
-    LaneDumpHeld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_dump_valid[g] && !lane_dump_ready[g] |=> lane_dump_valid[g] && $stable(
-        lane_dump[g]
-    ));
-
-    LaneStatusHeld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_outcome_valid[g] && !lane_outcome_ready[g] |=> lane_outcome_valid[g] && $stable(
-        lane_outcome[g]
-    ));
-
-    CommitHeld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        commit_valid[g] && !commit_ready[g] |=> commit_valid[g] && $stable(
-        commit
-    ));
-
     EpochHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         epoch_valid[g] && !epoch_ready[g] && !epoch_advance |=> epoch_valid[g] || !epoch_sched.valid);
