@@ -492,7 +492,11 @@ Four channels start at block 4 through the registers: PRN 5 on channel 0 (vector
 closed in hardware), the same 127 chips as a memory code on channel 40 (vector, read from words 200 and 201 of the
 code RAM through the lane's slice) and as the LFSR code on channel 47 (scalar). About 1 ms in, channel 47 is
 stopped and started again a few blocks later as a new track, which must carry generation 3 and start from a reset
-loop state. The model runs the same tracks with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
+loop state. Two host commands pass through the command queue and the lane slices. Channel 40 gets one for sample
+20,517 of band 1, in the middle of block 40, with a new carrier step, a quarter-cycle carrier phase step and a
+1/32-chip code phase step. It must be applied at that sample, and the model applies it too. Channel 0 gets one for
+sample 100, before its start block, which must be rejected as late with that sample. The model runs the same tracks
+with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
 and compared field by field, accumulators bit-exact. The test also checks the sequence numbers, the register
 read-back, the first two register windows, SLVERR with read data zero from the acquisition and tracking windows, SLVERR for
 unmapped, read-only, write-only, partial and refused accesses, ``irq_o[4]`` and ``irq_o[5]`` low throughout, the
@@ -508,9 +512,9 @@ in host memory.
    * - Test
      - Result
    * - ``top_smoke``, 2.3 ms of band 0
-     - passes with 654 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
+     - passes with 666 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
        stop and 5 after the restart on channel 47. About 100 s of simulation at 24 us of simulated time per second.
 
-Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, commands
-through the queue, epochs, all 72 channels at full load over 50 ms, and the update
+Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, command
+rejections other than late, epochs, all 72 channels at full load over 50 ms, and the update
 latency measurement with every channel dumping in one millisecond.

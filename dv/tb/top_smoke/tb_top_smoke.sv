@@ -108,6 +108,21 @@ module tb_top_smoke;
   localparam logic [31:0] RegRingWrPtr = 32'h314;
   localparam logic [31:0] RegRingStatus = 32'h318;
   localparam logic [31:0] RegRingDropped = 32'h31C;
+  localparam logic [31:0] RegCmdCtrl = 32'h400;
+  localparam logic [31:0] RegCmdIndexLo = 32'h404;
+  localparam logic [31:0] RegCmdIndexHi = 32'h408;
+  localparam logic [31:0] RegCmdCarrStep = 32'h40C;
+  localparam logic [31:0] RegCmdCodeStepLo = 32'h410;
+  localparam logic [31:0] RegCmdCodeStepHi = 32'h414;
+  localparam logic [31:0] RegCmdCarrAdjust = 32'h418;
+  localparam logic [31:0] RegCmdCodeAdjustLo = 32'h41C;
+  localparam logic [31:0] RegCmdCodeAdjustHi = 32'h420;
+  localparam logic [31:0] RegCmdPush = 32'h424;
+  localparam logic [31:0] RegCmdLevel = 32'h428;
+  localparam logic [31:0] RegCmdStatus = 32'h430;
+  localparam logic [31:0] RegCmdStatusIndexLo = 32'h434;
+  localparam logic [31:0] RegCmdStatusIndexHi = 32'h438;
+  localparam logic [31:0] RegCmdStatusPop = 32'h43C;
 
   function automatic real ppm_of(int b);
     return (b == 0) ? 100.0 : -100.0;
@@ -253,6 +268,7 @@ module tb_top_smoke;
     longint      limit;       // integrations closing before it must be in host memory
     int unsigned min_dumps;
     chandle      model;
+    nco_cmd_t    cmds[$];     // host commands, given to the model too
     dump_t       hw[$];
     dump_t       want[$];
   } chan_t;
@@ -500,6 +516,54 @@ module tb_top_smoke;
 
   // Both register blocks answer through the decoder, and unmapped, read-only, write-only and
   // refused accesses answer SLVERR and change nothing.
+  // NCO COMMANDS
+  cmd_status_t cmd_outcomes[int];  // by tag
+
+  task automatic push_command(nco_cmd_t c);
+    wr(RegCmdCtrl, {
+       c.tag, 2'b0, 2'(c.mode), 1'b0, c.set_mode, c.set_code_step, c.set_carr_step, 1'b0, c.channel
+       });
+    wr(RegCmdIndexLo, c.index[31:0]);
+    wr(RegCmdIndexHi, c.index[63:32]);
+    wr(RegCmdCarrStep, c.carr_step);
+    wr(RegCmdCodeStepLo, c.code_step[31:0]);
+    wr(RegCmdCodeStepHi, 32'(c.code_step[CodeFracWidth-1:32]));
+    wr(RegCmdCarrAdjust, c.carr_adjust);
+    wr(RegCmdCodeAdjustLo, c.code_adjust[31:0]);
+    wr(RegCmdCodeAdjustHi, 32'(c.code_adjust[CodeAdjWidth-1:32]));
+    wr(RegCmdPush, 32'h0);
+  endtask
+
+  // Every outcome waiting in the status FIFO, read and removed.
+  task automatic read_outcomes(int expected);
+    logic [31:0] data;
+    cmd_status_t outcome;
+    int polls = 0;
+    do begin
+      rd(RegCmdLevel, data);
+      polls++;
+      check(polls < 1000, $sformatf("%0d command outcomes of %0d", data[23:16], expected));
+    end while (int'(data[23:16]) < expected);
+    for (int n = 0; n < expected; n++) begin
+      rd(RegCmdStatus, data);
+      check(data[0], "command outcome not valid");
+      outcome = '0;
+      outcome.tag = data[31:16];
+      outcome.channel = channel_t'(data[14:8]);
+      outcome.status = cmd_status_e'(data[6:4]);
+      rd(RegCmdStatusIndexLo, data);
+      outcome.index[31:0] = data;
+      rd(RegCmdStatusIndexHi, data);
+      outcome.index[63:32] = data;
+      wr(RegCmdStatusPop, 32'h0);
+      check(!cmd_outcomes.exists(int'(outcome.tag)), $sformatf(
+            "two outcomes for tag %h", outcome.tag));
+      cmd_outcomes[int'(outcome.tag)] = outcome;
+    end
+    rd(RegCmdStatus, data);
+    check(data == 0, $sformatf("command status %h with no outcome left", data));
+  endtask
+
   task automatic error_check();
     logic [31:0] data;
     rd(RegId, data);
@@ -567,6 +631,8 @@ module tb_top_smoke;
   endfunction
 
   // The model tracks of one channel run one after the other, each from its own loop commit.
+  int model_outcomes = 0;
+
   function automatic void run_model(int k, longint upto);
     dump_t d;
     loop_update_t u;
@@ -574,6 +640,10 @@ module tb_top_smoke;
     chans[k].model = nen_model_chan_new(chans[k].channel);
     check(model_chan_start(chans[k].model, chans[k].cfg) == 0, "model start");
     nen_model_chan_set_generation(chans[k].model, chans[k].generation);
+    foreach (chans[k].cmds[i]) begin
+      check(model_command(chans[k].model, chans[k].cmds[i]) == 0, $sformatf(
+            "channel %0d: model refused command %h", chans[k].channel, chans[k].cmds[i].tag));
+    end
     if (chans[k].cfg.mode != ModeVector) begin
       model_loop_coef(loop_model, chans[k].channel, chans[k].coef);
       nen_model_loop_commit(loop_model, chans[k].channel, chans[k].generation);
@@ -597,6 +667,31 @@ module tb_top_smoke;
         end
       end
       if (r != RunWait) break;
+    end
+    begin
+      int tag;
+      int status;
+      longint index;
+      while (nen_model_outcome_pop(
+          chans[k].model, tag, status, index
+      ) != 0) begin
+        check(cmd_outcomes.exists(tag), $sformatf("model outcome for tag %h not in hardware", tag));
+        if (cmd_outcomes.exists(tag)) begin
+          check(
+              int'(cmd_outcomes[tag].status) == status && longint'(cmd_outcomes[tag].index) == index &&
+                int'(cmd_outcomes[tag].channel) == chans[k].channel,
+              $sformatf(
+              "command %h: %s at %0d on channel %0d, model %0d at %0d",
+              tag,
+              cmd_outcomes[tag].status.name(),
+              cmd_outcomes[tag].index,
+              cmd_outcomes[tag].channel,
+              status,
+              index
+              ));
+          model_outcomes++;
+        end
+      end
     end
   endfunction
 
@@ -885,6 +980,29 @@ module tb_top_smoke;
             "band %0d status %h: no discontinuity and generation 0 expected", b, data));
     end
 
+    // Commands through the queue and both lane slices. Channel 40 takes a step and phase change
+    // in the middle of block 40, far ahead of its lane, and the model applies it too. Channel 0
+    // gets one for a sample before its start block, which its lane rejects as late.
+    begin
+      nco_cmd_t command = '0;
+      command.channel = channel_t'(40);
+      command.tag = 16'h0A01;
+      command.index = 64'd40 * 512 + 37;
+      command.set_carr_step = 1'b1;
+      command.carr_step = chans[2].cfg.carr_step + 32'sd268;
+      command.carr_adjust = 32'sh4000_0000;
+      command.code_adjust = CodeAdjWidth'(64'sd1 <<< 43);
+      push_command(command);
+      chans[2].cmds.push_back(command);
+      command = '0;
+      command.channel = channel_t'(0);
+      command.tag = 16'h0B02;
+      command.index = 64'd100;
+      command.set_carr_step = 1'b1;
+      command.carr_step = chans[0].cfg.carr_step;
+      push_command(command);
+    end
+
     // Channel 47 stops in mid-run and restarts as a new track a few blocks later. The stop raises
     // its generation to 2 and the start to 3, and the loop engine begins the new track from a
     // reset state. Which of the old track's dumps come before the stop depends on timing.
@@ -929,6 +1047,13 @@ module tb_top_smoke;
             "band %0d: %0d overflow samples, first index %0d", b, data, first_index[b]));
     end
     read_dump_ring();
+    read_outcomes(2);
+    check(cmd_outcomes.exists(16'h0B02
+          ) && cmd_outcomes[16'h0B02].status == CmdLate &&
+              cmd_outcomes[16'h0B02].index == 64'd100 && cmd_outcomes[16'h0B02].channel == 0,
+          "channel 0 command not rejected as late at its sample");
+    check(cmd_outcomes.exists(16'h0A01) && cmd_outcomes[16'h0A01].status == CmdApplied,
+          "channel 40 command not applied");
     // only a dump of the stopped track that met its stop can be stale
     rd(ChanBlock + RegLoopStale, stale);
     check(stale <= 1, $sformatf("%0d stale loop dumps", stale));
@@ -947,6 +1072,8 @@ module tb_top_smoke;
             "channel %0d: only %0d dumps", chans[k].channel, chans[k].hw.size()));
     end
 
+    check(model_outcomes == 1, $sformatf(
+          "%0d command outcomes compared with the model", model_outcomes));
     $display("%0d records, %0d checks, %0d cycles", records_read, checks, cycle);
     check(checks > 0, "no checks ran");
     $display("PASS");
