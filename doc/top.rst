@@ -89,8 +89,7 @@ This changes the following outcomes at the top level, while the unit chapters de
 * A lane's request waits at least two cycles for its grant instead of none, and a lane port is granted at most once
   every three cycles. Under full load a request is granted within 10 cycles instead of 8. So a fill that reads the
   code RAM can take up to two cycles more for each word it reads before its queues are primed, at most eight cycles
-  beyond the limits of the code chapter. This bound follows from the slice timing and has not been measured, because
-  ``code_fill`` runs ``nen_code`` on ``nen_code_ram`` without the slices. The host port (port 7) is not sliced.
+  beyond the limits of the code chapter. The host port (port 7) is not sliced.
 * A scalar or hybrid update reaches its lane two cycles later in core time than without the slices, one on the dump
   and one on the update. The sample at which it takes effect does not change, because the context waits for it.
 * A command reaches the lane's ``cmd_i`` at the earliest one cycle after ``nen_dma`` hands it over, and the late bounds
@@ -99,6 +98,37 @@ This changes the following outcomes at the top level, while the unit chapters de
   before the lane takes it. The loop engine still takes the new generation before the slice is offered the commit.
 * The epoch schedule moves on once the slice of every lane has taken the epoch, so a slice may hold the next epoch
   while its lane still finishes the previous one.
+
+Two tests cover the slices on their own. ``common_slice`` runs both kinds against models with random valid, ready
+and grants, resets in mid-traffic and an access in the first cycle after each reset. It checks order and data, the
+registered input ready, full throughput, and for ``nen_slice_grant`` the fastest grant (two cycles), the shortest
+gap between grants of one port (three cycles) and the read latency after the grant. ``common_slice_code`` puts one
+``nen_code`` behind ``nen_slice_grant`` on ``nen_code_ram`` and checks 480 fills against the code reference, with the
+other seven ports idle and then reading on every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Beyond ``count``, RAM otherwise idle
+     - Beyond ``count``, every other port busy
+     - Limit through the slice (idle, busy)
+   * - LFSR, no secondary code
+     - 3
+     - 3
+     - 3, 3
+   * - LFSR with secondary code
+     - 10
+     - 16
+     - 17, 31
+   * - memory, no secondary code
+     - 11
+     - 22
+     - 17, 30
+   * - memory with secondary code
+     - 13
+     - 30
+     - 17, 46
 
 Units not built yet
 ~~~~~~~~~~~~~~~~~~~
