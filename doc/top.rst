@@ -29,17 +29,18 @@ A sample travels as follows.
 * The band's time-lost pulse (a band reset) goes to the band's three lanes, which stop their contexts, and to the
   command queue, which flushes the band's channels.
 * ``nen_time`` offers each measurement epoch to all six lanes, band 0 with the band-0 index and band 1 with the
-  band-1 index, and moves to the next epoch once every lane has taken it. Its event records enter the measurement
+  band-1 index, and moves to the next epoch once every lane's slice has taken it. Its event records enter the measurement
   ring through record port 1 of ``nen_dma``.
 
 Registered crossings
 ~~~~~~~~~~~~~~~~~~~~
 
 The lanes are placed apart from the shared units, so every handshake between a lane and a shared unit passes a
-register slice in ``nen_lane_crossing``, which sits between the two bands and the shared units in ``nen_top``. No path runs through logic of both sides in one cycle. Valid and ready handshakes use
-``nen_slice``, a two-entry skid buffer with full throughput whose input ready, output valid and output data are all
-registers. The code RAM port uses ``nen_slice_grant``, which keeps the fixed read latency that ``nen_code`` relies
-on. Loop updates are never refused, so a plain register stage serves them.
+register slice in ``nen_lane_crossing``, which sits between the two bands and the shared units in ``nen_top``. No
+path runs through logic of both sides in one cycle. Valid and ready handshakes use ``nen_slice``, a two-entry skid
+buffer with full throughput whose input ready, output valid and output data are all registers. The code RAM port
+uses ``nen_slice_grant``, which keeps the fixed read latency that ``nen_code`` relies on. Loop updates are never
+refused, so a plain register stage serves them.
 
 .. list-table::
    :header-rows: 1
