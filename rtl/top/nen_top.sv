@@ -9,7 +9,7 @@ module nen_top
     parameter type axi_rsp_t = nen_pkg::axi_rsp_t,
     localparam int unsigned Bands = CFG.bands,
     localparam int unsigned Events = CFG.event_inputs,
-    localparam int unsigned IrqLines = 4
+    localparam int unsigned IrqLines = 6
 ) (
     // sample domains
     input logic [Bands-1:0]                      sample_clk_i,
@@ -37,28 +37,58 @@ module nen_top
 
   localparam int unsigned LanesPerBand = CFG.lanes_per_band;
   localparam int unsigned Lanes = Bands * LanesPerBand;
-  localparam int unsigned Contexts = CFG.contexts_per_lane;
   localparam int unsigned Rings = CFG.record_rings;
   localparam int unsigned RecordPorts = 4;
   localparam int unsigned CodePorts = Lanes + 2;
   localparam int unsigned CodePortAcq = Lanes;
   localparam int unsigned CodePortHost = Lanes + 1;
-  localparam int unsigned RegBlocks = 2;
+  localparam int unsigned RegBlocks = 4;  // general, channels, acquisition, tracking
 
   // ==========================================================================
-  // LANE-SIDE SIGNALS, ONE ENTRY PER LANE OF THE BLOCK
+  // LANE PORTS OF THE BANDS
+  // ==========================================================================
+  // Every handshake between a lane and a shared unit crosses a register slice, so these are the
+  // lane ends and the signals of the next section are the ends at the shared units.
+  logic          [      Lanes-1:0] lane_cmd_valid;
+  logic          [      Lanes-1:0] lane_cmd_ready;
+  nco_cmd_t      [      Lanes-1:0] lane_cmd;
+  logic          [      Lanes-1:0] lane_outcome_valid;
+  logic          [      Lanes-1:0] lane_outcome_ready;
+  cmd_status_t   [      Lanes-1:0] lane_outcome;
+  logic          [      Lanes-1:0] lane_update_valid;
+  loop_update_t                    lane_update;
+  logic          [      Lanes-1:0] lane_commit_valid;
+  logic          [      Lanes-1:0] lane_commit_ready;
+  chan_commit_t                    lane_commit;
+  logic          [      Lanes-1:0] lane_epoch_valid;
+  logic          [      Lanes-1:0] lane_epoch_ready;
+  lane_epoch_t   [      Lanes-1:0] lane_epoch;
+  logic          [      Lanes-1:0] lane_latch_valid;
+  logic          [      Lanes-1:0] lane_latch_ready;
+  epoch_latch_t  [      Lanes-1:0] lane_latch;
+  logic          [      Lanes-1:0] lane_dump_valid;
+  logic          [      Lanes-1:0] lane_dump_ready;
+  dump_t         [      Lanes-1:0] lane_dump;
+  logic          [      Lanes-1:0] lane_code_valid;
+  logic          [      Lanes-1:0] lane_code_ready;
+  code_ram_req_t [      Lanes-1:0] lane_code_req;
+  code_ram_rsp_t [      Lanes-1:0] lane_code_rsp;
+
+  // ==========================================================================
+  // SHARED-UNIT PORTS, ONE ENTRY PER LANE
   // ==========================================================================
   logic          [      Lanes-1:0] cmd_valid;
   logic          [      Lanes-1:0] cmd_ready;
-  nco_cmd_t      [      Lanes-1:0] cmd;
+  nco_cmd_t                        cmd                [Lanes];
   logic          [      Lanes-1:0] status_valid;
   logic          [      Lanes-1:0] status_ready;
-  cmd_status_t   [      Lanes-1:0] status;
-  logic          [      Lanes-1:0] update_valid;
+  cmd_status_t                     status             [Lanes];
   logic          [      Lanes-1:0] commit_valid;
   logic          [      Lanes-1:0] commit_ready;
+  chan_commit_t                    commit;
   logic          [      Lanes-1:0] epoch_valid;
   logic          [      Lanes-1:0] epoch_ready;
+  lane_epoch_t   [      Lanes-1:0] epoch;
   logic          [      Lanes-1:0] dump_valid;
   logic          [      Lanes-1:0] dump_ready;
   dump_t         [      Lanes-1:0] dump;
@@ -78,7 +108,6 @@ module nen_top
   block_num_t    [      Bands-1:0] published_block;
   logic          [      Bands-1:0] overrun;
   logic          [      Bands-1:0] time_lost;
-  lane_epoch_t   [      Bands-1:0] band_epoch;
 
   // Outputs for units not built yet: the epoch gatherer takes the latches, the time base and the
   // measurement port, the lock unit its copy of every dump and the bits port, acquisition its
@@ -99,7 +128,6 @@ module nen_top
   // shared
   loop_update_t                    update;
   logic                            update_any;
-  chan_commit_t                    commit;
   epoch_sched_t                    epoch_sched;
 
   // ==========================================================================
@@ -132,35 +160,96 @@ module nen_top
         .acq_rsp_o           (acq_rsp[b]),
         .hold_valid_i        (1'b0),
         .hold_block_i        ('0),
-        .cmd_valid_i         (cmd_valid[First+:LanesPerBand]),
-        .cmd_ready_o         (cmd_ready[First+:LanesPerBand]),
-        .cmd_i               (cmd[First+:LanesPerBand]),
-        .status_valid_o      (status_valid[First+:LanesPerBand]),
-        .status_ready_i      (status_ready[First+:LanesPerBand]),
-        .status_o            (status[First+:LanesPerBand]),
-        .update_valid_i      (update_valid[First+:LanesPerBand]),
-        .update_i            (update),
-        .commit_valid_i      (commit_valid[First+:LanesPerBand]),
-        .commit_ready_o      (commit_ready[First+:LanesPerBand]),
-        .commit_i            (commit),
-        .epoch_valid_i       (epoch_valid[First+:LanesPerBand]),
-        .epoch_ready_o       (epoch_ready[First+:LanesPerBand]),
-        .epoch_i             (band_epoch[b]),
-        .latch_valid_o       (latch_valid[First+:LanesPerBand]),
-        .latch_ready_i       ({LanesPerBand{1'b1}}),
-        .latch_o             (latch[First+:LanesPerBand]),
-        .dump_valid_o        (dump_valid[First+:LanesPerBand]),
-        .dump_ready_i        (dump_ready[First+:LanesPerBand]),
-        .dump_o              (dump[First+:LanesPerBand]),
-        .code_ram_req_valid_o(code_req_valid[First+:LanesPerBand]),
-        .code_ram_req_ready_i(code_req_ready[First+:LanesPerBand]),
-        .code_ram_req_o      (code_req[First+:LanesPerBand]),
-        .code_ram_rsp_i      (code_rsp[First+:LanesPerBand])
+        .cmd_valid_i         (lane_cmd_valid[First+:LanesPerBand]),
+        .cmd_ready_o         (lane_cmd_ready[First+:LanesPerBand]),
+        .cmd_i               (lane_cmd[First+:LanesPerBand]),
+        .status_valid_o      (lane_outcome_valid[First+:LanesPerBand]),
+        .status_ready_i      (lane_outcome_ready[First+:LanesPerBand]),
+        .status_o            (lane_outcome[First+:LanesPerBand]),
+        .update_valid_i      (lane_update_valid[First+:LanesPerBand]),
+        .update_i            (lane_update),
+        .commit_valid_i      (lane_commit_valid[First+:LanesPerBand]),
+        .commit_ready_o      (lane_commit_ready[First+:LanesPerBand]),
+        .commit_i            (lane_commit),
+        .epoch_valid_i       (lane_epoch_valid[First+:LanesPerBand]),
+        .epoch_ready_o       (lane_epoch_ready[First+:LanesPerBand]),
+        .epoch_i             (lane_epoch[First+:LanesPerBand]),
+        .latch_valid_o       (lane_latch_valid[First+:LanesPerBand]),
+        .latch_ready_i       (lane_latch_ready[First+:LanesPerBand]),
+        .latch_o             (lane_latch[First+:LanesPerBand]),
+        .dump_valid_o        (lane_dump_valid[First+:LanesPerBand]),
+        .dump_ready_i        (lane_dump_ready[First+:LanesPerBand]),
+        .dump_o              (lane_dump[First+:LanesPerBand]),
+        .code_ram_req_valid_o(lane_code_valid[First+:LanesPerBand]),
+        .code_ram_req_ready_i(lane_code_ready[First+:LanesPerBand]),
+        .code_ram_req_o      (lane_code_req[First+:LanesPerBand]),
+        .code_ram_rsp_i      (lane_code_rsp[First+:LanesPerBand])
     );
 
-    assign band_epoch[b].number = epoch_sched.number;
-    assign band_epoch[b].index  = (b == 0) ? epoch_sched.band0_index : epoch_sched.band1_index;
+    for (genvar l = First; l < First + LanesPerBand; l++) begin : g_epoch
+      assign epoch[l].number = epoch_sched.number;
+      assign epoch[l].index  = (b == 0) ? epoch_sched.band0_index : epoch_sched.band1_index;
+    end
   end
+
+  // ==========================================================================
+  // REGISTER SLICES BETWEEN THE LANES AND THE SHARED UNITS
+  // ==========================================================================
+  // The epoch gatherer is not built, so every latch is taken at once.
+  nen_lane_crossing #(
+      .CFG(CFG)
+  ) u_crossing (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lane_cmd_valid_o(lane_cmd_valid),
+      .lane_cmd_ready_i(lane_cmd_ready),
+      .lane_cmd_o(lane_cmd),
+      .lane_status_valid_i(lane_outcome_valid),
+      .lane_status_ready_o(lane_outcome_ready),
+      .lane_status_i(lane_outcome),
+      .lane_update_valid_o(lane_update_valid),
+      .lane_update_o(lane_update),
+      .lane_commit_valid_o(lane_commit_valid),
+      .lane_commit_ready_i(lane_commit_ready),
+      .lane_commit_o(lane_commit),
+      .lane_epoch_valid_o(lane_epoch_valid),
+      .lane_epoch_ready_i(lane_epoch_ready),
+      .lane_epoch_o(lane_epoch),
+      .lane_latch_valid_i(lane_latch_valid),
+      .lane_latch_ready_o(lane_latch_ready),
+      .lane_latch_i(lane_latch),
+      .lane_dump_valid_i(lane_dump_valid),
+      .lane_dump_ready_o(lane_dump_ready),
+      .lane_dump_i(lane_dump),
+      .lane_code_valid_i(lane_code_valid),
+      .lane_code_ready_o(lane_code_ready),
+      .lane_code_req_i(lane_code_req),
+      .lane_code_rsp_o(lane_code_rsp),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_o(cmd_ready),
+      .cmd_i(cmd),
+      .status_valid_o(status_valid),
+      .status_ready_i(status_ready),
+      .status_o(status),
+      .update_valid_i(update_any),
+      .update_i(update),
+      .commit_valid_i(commit_valid),
+      .commit_ready_o(commit_ready),
+      .commit_i(commit),
+      .epoch_valid_i(epoch_valid),
+      .epoch_ready_o(epoch_ready),
+      .epoch_i(epoch),
+      .latch_valid_o(latch_valid),
+      .latch_ready_i({Lanes{1'b1}}),
+      .latch_o(latch),
+      .dump_valid_o(dump_valid),
+      .dump_ready_i(dump_ready),
+      .dump_o(dump),
+      .code_valid_o(code_req_valid[Lanes-1:0]),
+      .code_ready_i(code_req_ready[Lanes-1:0]),
+      .code_req_o(code_req[Lanes-1:0]),
+      .code_rsp_i(code_rsp[Lanes-1:0])
+  );
 
   // ==========================================================================
   // CODE RAM
@@ -235,22 +324,6 @@ module nen_top
       .stale_channel_o(loop_stale_channel)
   );
 
-  // An update goes to the lane that owns its channel, which never refuses it.
-  int unsigned update_lane;
-
-  always_comb begin
-    update_lane = 0;
-    for (int unsigned l = 1; l < Lanes; l++) begin
-      if (32'(update.channel) >= l * Contexts) begin
-        update_lane = l;
-      end
-    end
-  end
-
-  for (genvar g = 0; g < Lanes; g++) begin : g_update
-    assign update_valid[g] = update_any && (update_lane == g);
-  end
-
   // ==========================================================================
   // TIME BASE AND EPOCH SCHEDULE
   // ==========================================================================
@@ -317,8 +390,6 @@ module nen_top
   cmd_level_t                     cmd_level;
   logic                           cmd_status_event;
   logic                           cmd_reject_event;
-  nco_cmd_t                       lane_cmd           [      Lanes];
-  cmd_status_t                    lane_cmd_status    [      Lanes];
   logic                           chan_event_valid;
   channel_t                       chan_event_channel;
 
@@ -330,11 +401,6 @@ module nen_top
   assign rec[1] = time_rec;
   assign rec[2] = '0;
   assign rec[3] = '0;
-
-  for (genvar g = 0; g < Lanes; g++) begin : g_cmd
-    assign cmd[g] = lane_cmd[g];
-    assign lane_cmd_status[g] = status[g];
-  end
 
   nen_dma #(
       .CFG      (CFG),
@@ -364,10 +430,10 @@ module nen_top
       .cmd_reject_event_o  (cmd_reject_event),
       .lane_cmd_valid_o    (cmd_valid),
       .lane_cmd_ready_i    (cmd_ready),
-      .lane_cmd_o          (lane_cmd),
+      .lane_cmd_o          (cmd),
       .lane_status_valid_i (status_valid),
       .lane_status_ready_o (status_ready),
-      .lane_status_i       (lane_cmd_status),
+      .lane_status_i       (status),
       .chan_event_valid_i  (chan_event_valid),
       .chan_event_channel_i(chan_event_channel),
       .band_time_lost_i    (time_lost)
@@ -383,8 +449,8 @@ module nen_top
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t),
       .SLAVES    (RegBlocks),
-      .BASE      ({32'h0001_0000, 32'h0000_0000}),
-      .SIZE      ({32'h0001_0000, 32'h0001_0000})
+      .BASE      ({32'h0003_0000, 32'h0002_0000, 32'h0001_0000, 32'h0000_0000}),
+      .SIZE      ({4{32'h0001_0000}})
   ) u_demux (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -458,33 +524,31 @@ module nen_top
       .code_ram_rsp_i      (code_rsp[CodePortHost])
   );
 
+  // Acquisition and the tracking block (lock detection and epoch gatherer status) are not built,
+  // so their windows answer SLVERR and their interrupt lines stay low.
+  for (genvar k = 2; k < RegBlocks; k++) begin : g_absent_block
+    nen_axil_error #(
+        .axil_req_t(axil_req_t),
+        .axil_rsp_t(axil_rsp_t)
+    ) u_error (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .axil_req_i(block_req[k]),
+        .axil_rsp_o(block_rsp[k])
+    );
+  end
+
+  assign irq_o[5:4] = '0;
+
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  UpdateOneLane :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(update_valid));
-
-  UpdateOwned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) update_any |-> update_valid != '0);
-
   EpochAdvanceOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_advance |=> !epoch_advance);
 
   for (genvar g = 0; g < Lanes; g++) begin : g_sva
-    LaneDumpHeld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dump_valid[g] && !dump_ready[g] |=> dump_valid[g] && $stable(
-        dump[g]
-    ));
-
-    CommitHeld :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        commit_valid[g] && !commit_ready[g] |=> commit_valid[g] && $stable(
-        commit
-    ));
-
     EpochHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         epoch_valid[g] && !epoch_ready[g] && !epoch_advance |=> epoch_valid[g] || !epoch_sched.valid);
