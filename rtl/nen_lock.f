@@ -1,5 +1,6 @@
 // top: nen_lock
 rtl/nen_pkg.sv
+rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_1r1w.sv
 rtl/loop/nen_loop_queue.sv
 rtl/regs/nen_regs_axil.sv
