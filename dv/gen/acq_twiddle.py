@@ -15,6 +15,9 @@ TWIDDLES = 8192
 QUARTER = TWIDDLES // 4
 INDEX_WIDTH = 11
 VALUE_WIDTH = 15
+BANK_BITS = 7
+BANK_ENTRIES = 2**BANK_BITS
+BANKS = QUARTER // BANK_ENTRIES
 MARGIN = 1e-6  # distance a scaled value must keep from a rounding tie
 
 
@@ -63,18 +66,28 @@ def main():
         f"    output logic [{VALUE_WIDTH - 1}:0] sin_o",
         ");",
         "",
+        "  // Banks of 128 entries keep every inferred ROM under the flow's 4,096-bit memory limit, so",
+        "  // synthesis maps each one to logic.",
+        f"  logic [{2 * VALUE_WIDTH - 1}:0] bank[{BANKS}];",
         f"  logic [{2 * VALUE_WIDTH - 1}:0] entry;",
         "",
-        "  always_comb begin",
-        "    unique case (index_i)",
     ]
-    for u, (c, s) in enumerate(table):
-        lines.append(f"      {INDEX_WIDTH}'d{u}: entry = {{{VALUE_WIDTH}'d{c}, {VALUE_WIDTH}'d{s}}};")
+    for b in range(BANKS):
+        lines += [
+            "  always_comb begin",
+            f"    unique case (index_i[{BANK_BITS - 1}:0])",
+        ]
+        for r in range(BANK_ENTRIES):
+            c, s = table[b * BANK_ENTRIES + r]
+            lines.append(f"      {BANK_BITS}'d{r}: bank[{b}] = {{{VALUE_WIDTH}'d{c}, {VALUE_WIDTH}'d{s}}};")
+        lines += [
+            f"      default: bank[{b}] = '0;",
+            "    endcase",
+            "  end",
+            "",
+        ]
     lines += [
-        "      default: entry = '0;",
-        "    endcase",
-        "  end",
-        "",
+        f"  assign entry = bank[index_i[{INDEX_WIDTH - 1}:{BANK_BITS}]];",
         f"  assign cos_o = entry[{2 * VALUE_WIDTH - 1}:{VALUE_WIDTH}];",
         f"  assign sin_o = entry[{VALUE_WIDTH - 1}:0];",
         "",
