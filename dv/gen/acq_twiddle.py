@@ -68,7 +68,7 @@ def main():
         "",
         "  // Banks of 128 entries keep every inferred ROM under the flow's 4,096-bit memory limit, so",
         "  // synthesis maps each one to logic.",
-        f"  logic [{2 * VALUE_WIDTH - 1}:0] bank[{BANKS}];",
+        f"  logic [{2 * VALUE_WIDTH - 1}:0] bank  [{BANKS}];",
         f"  logic [{2 * VALUE_WIDTH - 1}:0] entry;",
         "",
     ]
