@@ -41,28 +41,28 @@ module nen_acq
     JobRecord
   } job_state_e;
 
-  job_state_e                              state_q;
-  acq_job_t                                job_q;
-  logic          [AcqPointCountWidth-1:0]  points_q;
-  acq_snapshot_t                           snapshot_q;
-  acq_status_e                             status_q;
-  logic                                    captured_q;
-  logic          [AcqPointCountWidth-1:0]  captured_points_q;
-  sample_index_t                           index_q;
-  rec_flags_t                              flags_q;
-  logic          [                  31:0]  cycles_q;
-  logic                                    counting_q;
+  job_state_e                             state_q;
+  acq_job_t                               job_q;
+  logic          [AcqPointCountWidth-1:0] points_q;
+  acq_snapshot_t                          snapshot_q;
+  acq_status_e                            status_q;
+  logic                                   captured_q;
+  logic          [AcqPointCountWidth-1:0] captured_points_q;
+  sample_index_t                          index_q;
+  rec_flags_t                             flags_q;
+  logic          [                  31:0] cycles_q;
+  logic                                   counting_q;
 
   // ==========================================================================
   // REGISTERS AND QUEUE
   // ==========================================================================
-  logic                                    job_valid;
-  logic                                    job_pop;
-  acq_entry_t                              entry;
-  acq_phase_e                              phase;
-  logic                                    result;
-  logic                                    detected;
-  logic          [AcqPointCountWidth-1:0]  entry_points;
+  logic                                   job_valid;
+  logic                                   job_pop;
+  acq_entry_t                             entry;
+  acq_phase_e                             phase;
+  logic                                   result;
+  logic                                   detected;
+  logic          [AcqPointCountWidth-1:0] entry_points;
 
   nen_acq_regs #(
       .CFG       (CFG),
@@ -93,15 +93,15 @@ module nen_acq
   // ==========================================================================
   // CAPTURE
   // ==========================================================================
-  logic                                    capture_start;
-  logic                                    capture_waiting;
-  logic                                    capturing;
-  logic                                    capture_done;
-  acq_capture_result_t                     capture_result;
-  logic                                    invalidate;
-  logic                                    snap_we;
-  logic          [$clog2(AcqSnapWords)-1:0] snap_addr;
-  logic          [    AcqSnapWordWidth-1:0] snap_wdata;
+  logic                                           capture_start;
+  logic                                           capture_waiting;
+  logic                                           capturing;
+  logic                                           capture_done;
+  acq_capture_result_t                            capture_result;
+  logic                                           invalidate;
+  logic                                           snap_we;
+  logic                [$clog2(AcqSnapWords)-1:0] snap_addr;
+  logic                [    AcqSnapWordWidth-1:0] snap_wdata;
 
   assign capture_start = job_pop && !entry.band_reset && (entry.job.capture != CaptureReuse);
 
@@ -135,14 +135,14 @@ module nen_acq
   // ==========================================================================
   // SEARCH
   // ==========================================================================
-  logic                                    search_start;
-  logic                                    search_done;
-  acq_bin_peak_t                           best;
-  logic          [       AcqBinWidth-1:0]  best_bin;
-  logic          [     AcqNoiseWidth-1:0]  noise;
-  logic          [       AcqBinWidth-1:0]  read_bin;
-  acq_bin_peak_t                           read_peak;
-  logic                                    reuse_ok;
+  logic                              search_start;
+  logic                              search_done;
+  acq_bin_peak_t                     best;
+  logic          [  AcqBinWidth-1:0] best_bin;
+  logic          [AcqNoiseWidth-1:0] noise;
+  logic          [  AcqBinWidth-1:0] read_bin;
+  acq_bin_peak_t                     read_peak;
+  logic                              reuse_ok;
 
   assign reuse_ok = snapshot_q.valid && (snapshot_q.points >= entry_points);
   assign search_start = (job_pop && !entry.band_reset && entry.job.capture == CaptureReuse && reuse_ok) ||
@@ -175,7 +175,7 @@ module nen_acq
   // ==========================================================================
   // RECORDS
   // ==========================================================================
-  logic                                    record_busy;
+  logic record_busy;
 
   nen_acq_record u_record (
       .clk_i      (clk_i),
@@ -287,10 +287,10 @@ module nen_acq
     end else if (invalidate) begin
       snapshot_q.valid <= 1'b0;
     end else if ((state_q == JobCapture) && capture_done && capture_result.status == AcqDone) begin
-      snapshot_q.valid <= 1'b1;
+      snapshot_q.valid  <= 1'b1;
       snapshot_q.points <= capture_result.points;
-      snapshot_q.index <= capture_result.index;
-      snapshot_q.flags <= capture_result.flags;
+      snapshot_q.index  <= capture_result.index;
+      snapshot_q.flags  <= capture_result.flags;
     end
   end
 
@@ -335,7 +335,9 @@ module nen_acq
 
   RecordHandshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
+      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_o
+  ));
 
   OneResultPerJob :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result |-> state_q == JobRecord);

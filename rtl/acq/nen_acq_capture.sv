@@ -8,31 +8,31 @@ module nen_acq_capture
     parameter type ring_rsp_t = nen_pkg::ring_rd_rsp_t,
     localparam int unsigned Bands = CFG.bands
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // job
-    input  logic                                  start_i,
+    input logic start_i,
     /* verilator lint_off UNUSEDSIGNAL */  // search fields are not used here
-    input  acq_job_t                              job_i,
+    input acq_job_t job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [AcqPointCountWidth-1:0]   points_i,      // T
-    output logic                                  waiting_o,
-    output logic                                  capturing_o,
-    output logic                                  done_o,
-    output acq_capture_result_t                   result_o,
-    output logic                                  invalidate_o,  // snapshot contents are being replaced
+    input logic [AcqPointCountWidth-1:0] points_i,  // T
+    output logic waiting_o,
+    output logic capturing_o,
+    output logic done_o,
+    output acq_capture_result_t result_o,
+    output logic invalidate_o,  // snapshot contents are being replaced
     // rings
-    output ring_req_t  [             Bands-1:0]   ring_req_o,
-    input  ring_rsp_t  [             Bands-1:0]   ring_rsp_i,
-    output logic       [             Bands-1:0]   hold_valid_o,
-    output block_num_t [             Bands-1:0]   hold_block_o,
-    input  logic       [             Bands-1:0]   published_valid_i,
-    input  block_num_t [             Bands-1:0]   published_block_i,
-    input  logic       [             Bands-1:0]   band_reset_i,
+    output ring_req_t [Bands-1:0] ring_req_o,
+    input ring_rsp_t [Bands-1:0] ring_rsp_i,
+    output logic [Bands-1:0] hold_valid_o,
+    output block_num_t [Bands-1:0] hold_block_o,
+    input logic [Bands-1:0] published_valid_i,
+    input block_num_t [Bands-1:0] published_block_i,
+    input logic [Bands-1:0] band_reset_i,
     // snapshot RAM
-    output logic                                  snap_we_o,
-    output logic       [$clog2(AcqSnapWords)-1:0] snap_addr_o,
-    output logic       [    AcqSnapWordWidth-1:0] snap_wdata_o
+    output logic snap_we_o,
+    output logic [$clog2(AcqSnapWords)-1:0] snap_addr_o,
+    output logic [AcqSnapWordWidth-1:0] snap_wdata_o
 );
 
   localparam int unsigned BandWidth = (Bands > 1) ? $clog2(Bands) : 1;
@@ -44,31 +44,31 @@ module nen_acq_capture
 
   typedef enum logic [2:0] {
     CaptureIdle,
-    CaptureWait,    // for the start block to be published
-    CaptureFirst,   // stream started, first word not yet seen
+    CaptureWait,   // for the start block to be published
+    CaptureFirst,  // stream started, first word not yet seen
     CaptureRun,
     CaptureResult
   } capture_state_e;
 
-  capture_state_e                               state_q;
-  logic           [             BandWidth-1:0]  band_q;
-  logic                                         known_q;       // start block known
-  block_num_t                                   start_block_q;
-  block_num_t                                   block_q;       // block being read
-  logic           [    RingWordIndexWidth-1:0]  word_count_q;  // words taken from block_q
-  logic                                         need_start_q;  // stream of block_q not started
-  logic signed    [         AcqPhaseWidth-1:0]  mix_step_q;
-  logic           [         AcqPhaseWidth-1:0]  resample_step_q;
-  logic           [         AcqShiftWidth-1:0]  shift_q;
-  logic           [    AcqPointCountWidth-1:0]  points_q;
-  rec_flags_t                                   flags_q;
-  acq_status_e                                  status_q;
+  capture_state_e                          state_q;
+  logic           [         BandWidth-1:0] band_q;
+  logic                                    known_q;  // start block known
+  block_num_t                              start_block_q;
+  block_num_t                              block_q;  // block being read
+  logic           [RingWordIndexWidth-1:0] word_count_q;  // words taken from block_q
+  logic                                    need_start_q;  // stream of block_q not started
+  logic signed    [     AcqPhaseWidth-1:0] mix_step_q;
+  logic           [     AcqPhaseWidth-1:0] resample_step_q;
+  logic           [     AcqShiftWidth-1:0] shift_q;
+  logic           [AcqPointCountWidth-1:0] points_q;
+  rec_flags_t                              flags_q;
+  acq_status_e                             status_q;
 
-  ring_rsp_t                                    rsp;
-  logic                                         published;
-  logic                                         band_reset;
-  logic                                         start_stream;
-  logic                                         abort;
+  ring_rsp_t                               rsp;
+  logic                                    published;
+  logic                                    band_reset;
+  logic                                    start_stream;
+  logic                                    abort;
 
   assign rsp = ring_rsp_i[band_q];
   assign published = published_valid_i[band_q] && (published_block_i[band_q] >= block_q);
@@ -78,19 +78,19 @@ module nen_acq_capture
   // ==========================================================================
   // SAMPLE ISSUE
   // ==========================================================================
-  logic           [      RingWordWidth-1:0]  word_q;
-  logic                                      word_valid_q;
-  logic           [     SampleSelWidth-1:0]  sample_sel_q;
-  logic           [      AcqPhaseWidth-1:0]  mix_phase_q;
-  logic           [      AcqPhaseWidth-1:0]  resample_q;
-  logic           [ AcqPointCountWidth-1:0]  carries_q;
-  logic                                      issued_q;      // every point has its last sample
-  logic                                      issue;
-  logic                                      carry;
-  logic           [      AcqPhaseWidth-1:0]  resample_next;
-  logic                                      last_issue;
-  logic                                      load;
-  logic                                      first_take;
+  logic [     RingWordWidth-1:0] word_q;
+  logic                          word_valid_q;
+  logic [    SampleSelWidth-1:0] sample_sel_q;
+  logic [     AcqPhaseWidth-1:0] mix_phase_q;
+  logic [     AcqPhaseWidth-1:0] resample_q;
+  logic [AcqPointCountWidth-1:0] carries_q;
+  logic                          issued_q;  // every point has its last sample
+  logic                          issue;
+  logic                          carry;
+  logic [     AcqPhaseWidth-1:0] resample_next;
+  logic                          last_issue;
+  logic                          load;
+  logic                          first_take;
 
   assign issue = (state_q == CaptureRun) && word_valid_q && !issued_q;
   assign {carry, resample_next} = {1'b0, resample_q} + {1'b0, resample_step_q};
@@ -151,10 +151,10 @@ module nen_acq_capture
   // ==========================================================================
   // MIX
   // ==========================================================================
-  logic                                         mixed_valid;
-  logic signed    [          AcqWipeWidth-1:0]  mixed_re;
-  logic signed    [          AcqWipeWidth-1:0]  mixed_im;
-  logic                                         mixed_carry;
+  logic                           mixed_valid;
+  logic signed [AcqWipeWidth-1:0] mixed_re;
+  logic signed [AcqWipeWidth-1:0] mixed_im;
+  logic                           mixed_carry;
 
   nen_acq_rot #(
       .SideWidth(1)
@@ -174,23 +174,23 @@ module nen_acq_capture
   // ==========================================================================
   // INTEGRATE, DUMP AND REQUANTIZE
   // ==========================================================================
-  logic signed    [    AcqCaptureSumWidth-1:0]  sum_re_q;
-  logic signed    [    AcqCaptureSumWidth-1:0]  sum_im_q;
-  logic signed    [    AcqCaptureSumWidth-1:0]  total_re;
-  logic signed    [    AcqCaptureSumWidth-1:0]  total_im;
-  logic                                         dump_q;
-  logic signed    [    AcqCaptureSumWidth-1:0]  dump_re_q;
-  logic signed    [    AcqCaptureSumWidth-1:0]  dump_im_q;
-  logic                                         shifted_valid_q;
-  logic signed    [            RoundWidth-1:0]  shifted_re_q;
-  logic signed    [            RoundWidth-1:0]  shifted_im_q;
-  logic signed    [            RoundWidth-1:0]  round_term;
-  logic           [    AcqPointCountWidth-1:0]  written_q;
-  logic           [SampleWidth*AcqSnapWordPoints-1:0] pack_q;
-  logic           [       SampleRailWidth-1:0]  point_re;
-  logic           [       SampleRailWidth-1:0]  point_im;
-  logic                                         last_point;
-  logic                                         live;
+  logic signed [           AcqCaptureSumWidth-1:0] sum_re_q;
+  logic signed [           AcqCaptureSumWidth-1:0] sum_im_q;
+  logic signed [           AcqCaptureSumWidth-1:0] total_re;
+  logic signed [           AcqCaptureSumWidth-1:0] total_im;
+  logic                                            dump_q;
+  logic signed [           AcqCaptureSumWidth-1:0] dump_re_q;
+  logic signed [           AcqCaptureSumWidth-1:0] dump_im_q;
+  logic                                            shifted_valid_q;
+  logic signed [                   RoundWidth-1:0] shifted_re_q;
+  logic signed [                   RoundWidth-1:0] shifted_im_q;
+  logic signed [                   RoundWidth-1:0] round_term;
+  logic        [           AcqPointCountWidth-1:0] written_q;
+  logic        [SampleWidth*AcqSnapWordPoints-1:0] pack_q;
+  logic        [              SampleRailWidth-1:0] point_re;
+  logic        [              SampleRailWidth-1:0] point_im;
+  logic                                            last_point;
+  logic                                            live;
 
   // Samples still in the mixer after an abort are dropped here.
   assign live = (state_q == CaptureRun) && !band_reset;
@@ -204,8 +204,8 @@ module nen_acq_capture
     return value[SampleRailWidth-1:0];
   endfunction
 
-  assign point_re = clamp(shifted_re_q);
-  assign point_im = clamp(shifted_im_q);
+  assign point_re   = clamp(shifted_re_q);
+  assign point_im   = clamp(shifted_im_q);
   assign last_point = live && shifted_valid_q && (written_q == points_q - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,7 +274,7 @@ module nen_acq_capture
   // ==========================================================================
   // CONTROL
   // ==========================================================================
-  logic                                         take;
+  logic take;
 
   assign take = load && !first_take;
 
@@ -414,7 +414,7 @@ module nen_acq_capture
   // RING PORTS
   always_comb begin
     for (int unsigned b = 0; b < Bands; b++) begin
-      ring_req_o[b] = '0;
+      ring_req_o[b]   = '0;
       hold_valid_o[b] = 1'b0;
       hold_block_o[b] = '0;
       if (BandWidth'(b) == band_q) begin

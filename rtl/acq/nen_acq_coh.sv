@@ -3,24 +3,24 @@ module nen_acq_coh
   import nen_pkg::*;
   import nen_acq_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                start_i,        // counters to the first point of a job
-    input  logic        [     AcqLog2Width-1:0] log2_points_i,
-    input  logic        [ AcqSumCountWidth-1:0] coherent_i,
-    input  logic        [ AcqSumCountWidth-1:0] noncoherent_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,  // counters to the first point of a job
+    input logic [AcqLog2Width-1:0] log2_points_i,
+    input logic [AcqSumCountWidth-1:0] coherent_i,
+    input logic [AcqSumCountWidth-1:0] noncoherent_i,
     // inverse transform output
-    input  logic                                in_valid_i,
-    input  logic                                in_first_i,
-    input  logic signed [      AcqFftWidth-1:0] in_re_i,
-    input  logic signed [      AcqFftWidth-1:0] in_im_i,
+    input logic in_valid_i,
+    input logic in_first_i,
+    input logic signed [AcqFftWidth-1:0] in_re_i,
+    input logic signed [AcqFftWidth-1:0] in_im_i,
     // completed coherent sums
-    output logic                                out_valid_o,
-    output logic signed [      AcqCohWidth-1:0] out_re_o,
-    output logic signed [      AcqCohWidth-1:0] out_im_o,
-    output logic        [      AcqLagWidth-1:0] out_index_o,
-    output logic                                out_first_o,    // first group of the bin
-    output logic                                out_last_o      // last group of the bin
+    output logic out_valid_o,
+    output logic signed [AcqCohWidth-1:0] out_re_o,
+    output logic signed [AcqCohWidth-1:0] out_im_o,
+    output logic [AcqLagWidth-1:0] out_index_o,
+    output logic out_first_o,  // first group of the bin
+    output logic out_last_o  // last group of the bin
 );
 
   localparam int unsigned WordPoints = 8;
@@ -28,14 +28,14 @@ module nen_acq_coh
   localparam int unsigned PointWidth = 2 * AcqCohWidth;
 
   // POSITION
-  logic [AcqLagWidth-1:0]      index_q;
+  logic [     AcqLagWidth-1:0] index_q;
   logic [AcqSumCountWidth-1:0] block_q;  // within the coherent group
   logic [AcqSumCountWidth-1:0] group_q;  // within the bin
-  logic [AcqLagWidth-1:0]      last_index;
+  logic [     AcqLagWidth-1:0] last_index;
   logic                        block_end;
 
   assign last_index = AcqLagWidth'((32'd1 << log2_points_i) - 1);
-  assign block_end = in_valid_i && (index_q == last_index);
+  assign block_end  = in_valid_i && (index_q == last_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,25 +60,25 @@ module nen_acq_coh
   end
 
   // SUM
-  logic                           valid_q;
-  logic                           first_block_q;
-  logic                           last_block_q;
-  logic                           first_group_q;
-  logic                           last_group_q;
-  logic [        AcqLagWidth-1:0] stage_index_q;
-  logic signed [ AcqCohWidth-1:0] y_re_q;
-  logic signed [ AcqCohWidth-1:0] y_im_q;
-  logic [         PointWidth-1:0] old;
-  logic signed [   AcqCohWidth:0] sum_re;
-  logic signed [   AcqCohWidth:0] sum_im;
+  logic                          valid_q;
+  logic                          first_block_q;
+  logic                          last_block_q;
+  logic                          first_group_q;
+  logic                          last_group_q;
+  logic        [AcqLagWidth-1:0] stage_index_q;
+  logic signed [AcqCohWidth-1:0] y_re_q;
+  logic signed [AcqCohWidth-1:0] y_im_q;
+  logic        [ PointWidth-1:0] old;
+  logic signed [  AcqCohWidth:0] sum_re;
+  logic signed [  AcqCohWidth:0] sum_im;
 
-  logic                           out_valid_q;
-  logic                           store_q;
-  logic signed [ AcqCohWidth-1:0] out_re_q;
-  logic signed [ AcqCohWidth-1:0] out_im_q;
-  logic [        AcqLagWidth-1:0] out_index_q;
-  logic                           out_first_q;
-  logic                           out_last_q;
+  logic                          out_valid_q;
+  logic                          store_q;
+  logic signed [AcqCohWidth-1:0] out_re_q;
+  logic signed [AcqCohWidth-1:0] out_im_q;
+  logic        [AcqLagWidth-1:0] out_index_q;
+  logic                          out_first_q;
+  logic                          out_last_q;
 
   nen_acq_rmw #(
       .PointWidth(PointWidth),
@@ -96,9 +96,13 @@ module nen_acq_coh
   );
 
   assign sum_re = first_block_q ? (AcqCohWidth + 1)'(y_re_q) :
-      (AcqCohWidth + 1)'(y_re_q) + (AcqCohWidth + 1)'($signed(old[AcqCohWidth-1:0]));
+      (AcqCohWidth + 1)'(y_re_q) + (AcqCohWidth + 1)'($signed(
+      old[AcqCohWidth-1:0]
+  ));
   assign sum_im = first_block_q ? (AcqCohWidth + 1)'(y_im_q) :
-      (AcqCohWidth + 1)'(y_im_q) + (AcqCohWidth + 1)'($signed(old[PointWidth-1:AcqCohWidth]));
+      (AcqCohWidth + 1)'(y_im_q) + (AcqCohWidth + 1)'($signed(
+      old[PointWidth-1:AcqCohWidth]
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,8 +149,11 @@ module nen_acq_coh
 
   TransformFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_valid_i |-> $signed(in_re_i) == $signed(AcqCohWidth'(in_re_i)) &&
-                     $signed(in_im_i) == $signed(AcqCohWidth'(in_im_i)));
+      in_valid_i |-> in_re_i == AcqFftWidth'($signed(
+      AcqCohWidth'(in_re_i)
+  )) && in_im_i == AcqFftWidth'($signed(
+      AcqCohWidth'(in_im_i)
+  )));
 
   CoherentNoWrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

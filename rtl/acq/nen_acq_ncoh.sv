@@ -3,20 +3,20 @@ module nen_acq_ncoh
   import nen_pkg::*;
   import nen_acq_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic        [AcqLog2Width-1:0] log2_points_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic        [ AcqLog2Width-1:0] log2_points_i,
     // coherent sums
-    input  logic                           in_valid_i,
-    input  logic signed [ AcqCohWidth-1:0] in_re_i,
-    input  logic signed [ AcqCohWidth-1:0] in_im_i,
-    input  logic        [ AcqLagWidth-1:0] in_index_i,
-    input  logic                           in_first_i,     // first group of the bin
-    input  logic                           in_last_i,      // last group of the bin
+    input  logic                            in_valid_i,
+    input  logic signed [  AcqCohWidth-1:0] in_re_i,
+    input  logic signed [  AcqCohWidth-1:0] in_im_i,
+    input  logic        [  AcqLagWidth-1:0] in_index_i,
+    input  logic                            in_first_i,     // first group of the bin
+    input  logic                            in_last_i,      // last group of the bin
     // sums of the last group
-    output logic                           out_valid_o,
+    output logic                            out_valid_o,
     output logic        [AcqPowerWidth-1:0] out_power_o,
-    output logic        [ AcqLagWidth-1:0] out_index_o
+    output logic        [  AcqLagWidth-1:0] out_index_o
 );
 
   localparam int unsigned WordPoints = 4;
@@ -35,7 +35,7 @@ module nen_acq_ncoh
   } tag_t;
 
   logic [Stages-1:0] valid_q;
-  tag_t              tag_q     [Stages];
+  tag_t              tag_q   [Stages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,7 +82,7 @@ module nen_acq_ncoh
   // SQUARES AND POWER
   logic [SquareWidth-1:0] re_square_q;
   logic [SquareWidth-1:0] im_square_q;
-  logic [SquareWidth:0] power_q;
+  logic [  SquareWidth:0] power_q;
 
   always_ff @(posedge clk_i) begin
     re_square_q <= (SquareWidth'(re_hh_q) << (2 * Half)) + (SquareWidth'(re_hl_q) << (Half + 1)) +
@@ -98,7 +98,7 @@ module nen_acq_ncoh
   // the read at the last point of another, with or without gaps in the stream.
   logic [AcqPowerWidth-1:0] old;
   logic [AcqPowerWidth-1:0] power_next_q;
-  logic [AcqPowerWidth:0] total;
+  logic [  AcqPowerWidth:0] total;
   logic [AcqPowerWidth-1:0] total_q;
 
   always_ff @(posedge clk_i) begin

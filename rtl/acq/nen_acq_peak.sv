@@ -3,28 +3,30 @@ module nen_acq_peak
   import nen_pkg::*;
   import nen_acq_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             start_i,
-    input  logic          [AcqLog2Width-1:0] log2_points_i,
-    input  logic                             half_i,
-    input  logic          [ AcqBinWidth-1:0] bins_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic          [ AcqLog2Width-1:0] log2_points_i,
+    input  logic                              half_i,
+    input  logic          [  AcqBinWidth-1:0] bins_i,
     // non-coherent sums of the last group
-    input  logic                             in_valid_i,
+    input  logic                              in_valid_i,
     input  logic          [AcqPowerWidth-1:0] in_power_i,
-    input  logic          [ AcqLagWidth-1:0] in_index_i,
+    input  logic          [  AcqLagWidth-1:0] in_index_i,
     // results
-    output logic                             done_o,        // every bin is in
-    output acq_bin_peak_t                    best_o,
-    output logic          [ AcqBinWidth-1:0] best_bin_o,
+    output logic                              done_o,         // every bin is in
+    output acq_bin_peak_t                     best_o,
+    output logic          [  AcqBinWidth-1:0] best_bin_o,
     output logic          [AcqNoiseWidth-1:0] noise_o,
-    input  logic          [ AcqBinWidth-1:0] read_bin_i,
-    output acq_bin_peak_t                    read_peak_o
+    /* verilator lint_off UNUSEDSIGNAL */  // bins stop at 64
+    input  logic          [  AcqBinWidth-1:0] read_bin_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output acq_bin_peak_t                     read_peak_o
 );
 
   // LAGS
   logic [AcqLagWidth-1:0] last_index;
-  logic [AcqLagWidth:0]   lags;
+  logic [  AcqLagWidth:0] lags;
   logic                   counted;
 
   assign last_index = AcqLagWidth'((32'd1 << log2_points_i) - 1);
@@ -32,14 +34,14 @@ module nen_acq_peak
   assign counted = in_valid_i && ({1'b0, in_index_i} < lags);
 
   // RUNNING PEAK OF THE BIN
-  acq_bin_peak_t                   running_q;
-  logic                            close_q;     // last point of a bin went in
-  logic          [AcqBinWidth-1:0] bin_q;
+  acq_bin_peak_t                     running_q;
+  logic                              close_q;  // last point of a bin went in
+  logic          [  AcqBinWidth-1:0] bin_q;
   logic          [AcqNoiseWidth-1:0] noise_q;
-  logic                            done_q;
-  acq_bin_peak_t                   best_q;
-  logic          [AcqBinWidth-1:0] best_bin_q;
-  acq_bin_peak_t [AcqMaxBins-1:0]  table_q;
+  logic                              done_q;
+  acq_bin_peak_t                     best_q;
+  logic          [  AcqBinWidth-1:0] best_bin_q;
+  acq_bin_peak_t [   AcqMaxBins-1:0] table_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

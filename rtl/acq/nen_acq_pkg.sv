@@ -64,24 +64,24 @@ package nen_acq_pkg;
   } acq_phase_e;
 
   typedef struct packed {
-    logic [AcqTagWidth-1:0]              tag;
-    logic                                band;
-    acq_capture_e                        capture;
-    block_num_t                          block;
-    logic signed [AcqPhaseWidth-1:0]     mix_step;
-    logic [AcqPhaseWidth-1:0]            resample_step;
-    logic [AcqShiftWidth-1:0]            requant_shift;
-    logic [AcqLog2Width-1:0]             log2_points;
-    logic                                half;
-    logic [AcqSumCountWidth-1:0]         coherent;
-    logic [AcqSumCountWidth-1:0]         noncoherent;
-    code_cfg_t                           code;
-    logic [CodeChipWidth-1:0]            start_chip;
-    logic [AcqPhaseWidth-1:0]            code_step;
-    logic signed [AcqPhaseWidth-1:0]     doppler_start;
-    logic signed [AcqPhaseWidth-1:0]     doppler_step;
-    logic [AcqBinWidth-1:0]              bin_count;
-    logic [AcqThresholdWidth-1:0]        threshold;
+    logic [AcqTagWidth-1:0]          tag;
+    logic                            band;
+    acq_capture_e                    capture;
+    block_num_t                      block;
+    logic signed [AcqPhaseWidth-1:0] mix_step;
+    logic [AcqPhaseWidth-1:0]        resample_step;
+    logic [AcqShiftWidth-1:0]        requant_shift;
+    logic [AcqLog2Width-1:0]         log2_points;
+    logic                            half;
+    logic [AcqSumCountWidth-1:0]     coherent;
+    logic [AcqSumCountWidth-1:0]     noncoherent;
+    code_cfg_t                       code;
+    logic [CodeChipWidth-1:0]        start_chip;
+    logic [AcqPhaseWidth-1:0]        code_step;
+    logic signed [AcqPhaseWidth-1:0] doppler_start;
+    logic signed [AcqPhaseWidth-1:0] doppler_step;
+    logic [AcqBinWidth-1:0]          bin_count;
+    logic [AcqThresholdWidth-1:0]    threshold;
   } acq_job_t;
 
   // queue entry

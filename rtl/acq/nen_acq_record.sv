@@ -3,29 +3,29 @@ module nen_acq_record
   import nen_pkg::*;
   import nen_acq_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              start_i,
-    input  acq_job_t                          job_i,
-    input  acq_status_e                       status_i,
-    input  logic                              captured_i,
-    input  logic          [AcqPointCountWidth-1:0] points_i,  // captured by this job
-    input  sample_index_t                     index_i,
-    input  rec_flags_t                        flags_i,
-    input  logic          [             31:0] cycles_i,      // search cycles so far
-    output logic                              busy_o,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   start_i,
+    input  acq_job_t                               job_i,
+    input  acq_status_e                            status_i,
+    input  logic                                   captured_i,
+    input  logic          [AcqPointCountWidth-1:0] points_i,     // captured by this job
+    input  sample_index_t                          index_i,
+    input  rec_flags_t                             flags_i,
+    input  logic          [                  31:0] cycles_i,     // search cycles so far
+    output logic                                   busy_o,
     // search results
-    input  acq_bin_peak_t                     best_i,
-    input  logic          [    AcqBinWidth-1:0] best_bin_i,
-    input  logic          [  AcqNoiseWidth-1:0] noise_i,
-    output logic          [    AcqBinWidth-1:0] read_bin_o,
-    input  acq_bin_peak_t                     read_peak_i,
+    input  acq_bin_peak_t                          best_i,
+    input  logic          [       AcqBinWidth-1:0] best_bin_i,
+    input  logic          [     AcqNoiseWidth-1:0] noise_i,
+    output logic          [       AcqBinWidth-1:0] read_bin_o,
+    input  acq_bin_peak_t                          read_peak_i,
     // record port
-    output logic                              rec_valid_o,
-    input  logic                              rec_ready_i,
-    output record_t                           rec_o,
-    output logic                              result_o,       // result record handed over
-    output logic                              detected_o
+    output logic                                   rec_valid_o,
+    input  logic                                   rec_ready_i,
+    output record_t                                rec_o,
+    output logic                                   result_o,     // result record handed over
+    output logic                                   detected_o
 );
 
   localparam int unsigned EntriesPerRecord = 6;
@@ -37,44 +37,46 @@ module nen_acq_record
 
   typedef enum logic [2:0] {
     RecordIdle,
-    RecordScan,    // second peak and detection products
-    RecordFill,    // entries of a bin record
-    RecordBins,    // bin record offered
-    RecordResult   // result record offered
+    RecordScan,   // second peak and detection products
+    RecordFill,   // entries of a bin record
+    RecordBins,   // bin record offered
+    RecordResult  // result record offered
   } record_state_e;
 
-  record_state_e                         state_q;
-  acq_job_t                              job_q;
-  acq_status_e                           status_q;
-  logic                                  captured_q;
+  record_state_e                          state_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // code and capture fields
+  acq_job_t                               job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  acq_status_e                            status_q;
+  logic                                   captured_q;
   logic          [AcqPointCountWidth-1:0] points_q;
-  sample_index_t                         index_q;
-  rec_flags_t                            flags_q;
-  acq_bin_peak_t                         best_q;
-  logic          [    AcqBinWidth-1:0]   best_bin_q;
-  logic          [  AcqNoiseWidth-1:0]   noise_q;
-  logic          [    AcqBinWidth-1:0]   bin_q;          // next bin to read
-  logic          [    AcqBinWidth-1:0]   first_bin_q;    // first bin of the record being filled
-  logic          [                2:0]   entry_q;
-  logic          [    AcqBinWidth-1:0]   bins_q;
-  logic                                  offer_q;
+  sample_index_t                          index_q;
+  rec_flags_t                             flags_q;
+  acq_bin_peak_t                          best_q;
+  logic          [       AcqBinWidth-1:0] best_bin_q;
+  logic          [     AcqNoiseWidth-1:0] noise_q;
+  logic          [       AcqBinWidth-1:0] bin_q;  // next bin to read
+  logic          [       AcqBinWidth-1:0] first_bin_q;  // first bin of the record being filled
+  logic          [                   2:0] entry_q;
+  logic          [       AcqBinWidth-1:0] bins_q;
+  logic                                   offer_q;
 
   // ==========================================================================
   // SECOND PEAK
   // ==========================================================================
   // Two stages: distance to the best phase, then the comparison.
-  logic                                  scan_valid_q;
-  logic          [    AcqBinWidth-1:0]   scan_bin_q;
-  acq_bin_peak_t                         scan_peak_q;
-  logic          [  DistanceWidth-1:0]   distance_q;
-  logic          [  DistanceWidth-1:0]   wrapped;
-  logic          [  DistanceWidth-1:0]   distance;
-  logic signed   [  DistanceWidth-1:0]   difference;
-  logic                                  far;
-  logic                                  second_valid_q;
-  acq_bin_peak_t                         second_q;
-  logic          [    AcqBinWidth-1:0]   second_bin_q;
-  logic          [  DistanceWidth-1:0]   points;
+  logic                                   scan_valid_q;
+  logic          [       AcqBinWidth-1:0] scan_bin_q;
+  acq_bin_peak_t                          scan_peak_q;
+  logic          [     DistanceWidth-1:0] distance_q;
+  logic          [     DistanceWidth-1:0] wrapped;
+  logic          [     DistanceWidth-1:0] distance;
+  logic signed   [     DistanceWidth-1:0] difference;
+  logic                                   far;
+  logic                                   second_valid_q;
+  acq_bin_peak_t                          second_q;
+  logic          [       AcqBinWidth-1:0] second_bin_q;
+  logic          [     DistanceWidth-1:0] points;
 
   assign points = DistanceWidth'(32'd1 << job_q.log2_points);
   assign difference = $signed({1'b0, read_peak_i.phase}) - $signed({1'b0, best_q.phase});
@@ -86,13 +88,13 @@ module nen_acq_record
   // DETECTION
   // ==========================================================================
   // best * bins * 2^(log2 L + 8) > threshold * noise, with both products made one bit per cycle.
-  logic [      RightWidth-1:0] right_q;
-  logic [       LeftWidth-1:0] left_q;
+  logic [          RightWidth-1:0] right_q;
+  logic [           LeftWidth-1:0] left_q;
   logic [$clog2(MultiplyBits)-1:0] bit_q;
-  logic                        multiply_q;
-  logic                        detected_q;
-  logic [AcqThresholdWidth-1:0] bins_wide;
-  logic [      AcqLog2Width:0] left_shift;
+  logic                            multiply_q;
+  logic                            detected_q;
+  logic [   AcqThresholdWidth-1:0] bins_wide;
+  logic [          AcqLog2Width:0] left_shift;
 
   assign bins_wide = AcqThresholdWidth'(job_q.bin_count);
   assign left_shift = (AcqLog2Width + 1)'(job_q.log2_points) - (AcqLog2Width + 1)'(job_q.half) + 5'd8;
@@ -112,8 +114,8 @@ module nen_acq_record
       detected_q <= 1'b0;
     end else if (multiply_q) begin
       right_q <= (right_q << 1) + (job_q.threshold[bit_q] ? RightWidth'(noise_q) : '0);
-      left_q <= (left_q << 1) + (bins_wide[bit_q] ? LeftWidth'(best_q.peak) : '0);
-      bit_q <= bit_q - 1'b1;
+      left_q  <= (left_q << 1) + (bins_wide[bit_q] ? LeftWidth'(best_q.peak) : '0);
+      bit_q   <= bit_q - 1'b1;
       if (bit_q == '0) begin
         multiply_q <= 1'b0;
       end
@@ -160,9 +162,9 @@ module nen_acq_record
       second_bin_q <= '0;
     end else begin
       scan_valid_q <= scan_read;
-      scan_bin_q <= bin_q;
-      scan_peak_q <= read_peak_i;
-      distance_q <= distance;
+      scan_bin_q   <= bin_q;
+      scan_peak_q  <= read_peak_i;
+      distance_q   <= distance;
 
       // lowest bin wins a tie
       if (scan_valid_q && far && (!second_valid_q || scan_peak_q.peak > second_q.peak)) begin
@@ -329,7 +331,9 @@ module nen_acq_record
   /* verilator lint_off SYNCASYNCNET */
   RecordHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
+      rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+      rec_o
+  ));
 
   StartIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == RecordIdle);

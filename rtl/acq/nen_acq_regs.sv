@@ -8,25 +8,25 @@ module nen_acq_regs
     parameter type axil_rsp_t = nen_pkg::axil_rsp_t,
     localparam int unsigned Bands = CFG.bands
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  axil_req_t                 axil_req_i,
-    output axil_rsp_t                 axil_rsp_o,
-    output logic                      irq_o,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  axil_req_t                     axil_req_i,
+    output axil_rsp_t                     axil_rsp_o,
+    output logic                          irq_o,
     // job queue head
-    output logic                      job_valid_o,
-    input  logic                      job_pop_i,
-    output acq_entry_t                job_o,
-    input  logic       [Bands-1:0]    band_reset_i,
+    output logic                          job_valid_o,
+    input  logic                          job_pop_i,
+    output acq_entry_t                    job_o,
+    input  logic        [      Bands-1:0] band_reset_i,
     // running job
-    input  logic                      running_i,
-    input  acq_phase_e                phase_i,
-    input  logic       [AcqTagWidth-1:0] running_tag_i,
+    input  logic                          running_i,
+    input  acq_phase_e                    phase_i,
+    input  logic        [AcqTagWidth-1:0] running_tag_i,
     // result record handed over
-    input  logic                      result_i,
-    input  logic       [AcqTagWidth-1:0] result_tag_i,
-    input  acq_status_e               result_status_i,
-    input  logic                      result_detected_i
+    input  logic                          result_i,
+    input  logic        [AcqTagWidth-1:0] result_tag_i,
+    input  acq_status_e                   result_status_i,
+    input  logic                          result_detected_i
 );
 
   localparam int unsigned Depth = CFG.acq_queue_depth;
@@ -66,14 +66,14 @@ module nen_acq_regs
   // ==========================================================================
   // BUS
   // ==========================================================================
-  axil_req_t                         axil_req;
-  logic                              req_valid;
-  logic                              req_write;
-  addr_t                             req_addr;
-  logic      [                 31:0] req_wdata;
-  logic                              req_illegal;
-  logic                              req_error;
-  logic      [                 31:0] req_rdata;
+  axil_req_t        axil_req;
+  logic             req_valid;
+  logic             req_write;
+  addr_t            req_addr;
+  logic      [31:0] req_wdata;
+  logic             req_illegal;
+  logic             req_error;
+  logic      [31:0] req_rdata;
 
   // The block decodes the low 16 bits, so the window base above them is dropped here.
   always_comb begin
@@ -248,54 +248,60 @@ module nen_acq_regs
     if (!rst_ni) begin
       stage_q <= '0;
       irq_enable_q <= '0;
-    end else if (write_ok) begin
-      unique case (req_addr)
-        RegJobCtrl: begin
-          stage_q.tag <= req_wdata[7:0];
-          stage_q.band <= req_wdata[8];
-          stage_q.capture <= acq_capture_e'(req_wdata[10:9]);
-          stage_q.half <= req_wdata[11];
-          stage_q.log2_points <= req_wdata[15:12];
-          stage_q.coherent <= req_wdata[21:16];
-          stage_q.noncoherent <= req_wdata[27:22];
-          stage_q.requant_shift <= req_wdata[31:28];
-        end
-        RegJobBlockLo: stage_q.block[31:0] <= req_wdata;
-        RegJobBlockHi: stage_q.block[BlockNumWidth-1:32] <= req_wdata[BlockNumWidth-33:0];
-        RegMixStep: stage_q.mix_step <= req_wdata;
-        RegResampleStep: stage_q.resample_step <= req_wdata;
-        RegCodeStep: stage_q.code_step <= req_wdata;
-        RegDopplerStart: stage_q.doppler_start <= req_wdata;
-        RegDopplerStep: stage_q.doppler_step <= req_wdata;
-        RegSearch: begin
-          stage_q.bin_count <= req_wdata[6:0];
-          stage_q.threshold <= req_wdata[31:16];
-        end
-        RegStartChip: stage_q.start_chip <= req_wdata[15:0];
-        RegCodeG1Taps: begin
-          stage_q.code.g1_feedback <= req_wdata[13:0];
-          stage_q.code.g1_output <= req_wdata[29:16];
-        end
-        RegCodeG1Init: begin
-          stage_q.code.g1_init <= req_wdata[13:0];
-          stage_q.code.g1_restart <= req_wdata[31:16];
-        end
-        RegCodeG2Taps: begin
-          stage_q.code.g2_feedback <= req_wdata[13:0];
-          stage_q.code.g2_output <= req_wdata[29:16];
-        end
-        RegCodeG2Init: begin
-          stage_q.code.g2_init <= req_wdata[13:0];
-          stage_q.code.g2_restart <= req_wdata[31:16];
-        end
-        RegCodeLength: begin
-          stage_q.code.length <= req_wdata[15:0];
-          stage_q.code.memory_base <= req_wdata[27:16];
-          stage_q.code.source <= code_source_e'(req_wdata[31]);
-        end
-        RegIrqEnable: irq_enable_q <= req_wdata[IrqSources-1:0];
-        default: ;
-      endcase
+    end else begin
+      // fields that no register sets
+      stage_q.code.secondary_base <= '0;
+      stage_q.code.secondary_length <= '0;
+      stage_q.code.subcarrier <= '0;
+      if (write_ok) begin
+        unique case (req_addr)
+          RegJobCtrl: begin
+            stage_q.tag <= req_wdata[7:0];
+            stage_q.band <= req_wdata[8];
+            stage_q.capture <= acq_capture_e'(req_wdata[10:9]);
+            stage_q.half <= req_wdata[11];
+            stage_q.log2_points <= req_wdata[15:12];
+            stage_q.coherent <= req_wdata[21:16];
+            stage_q.noncoherent <= req_wdata[27:22];
+            stage_q.requant_shift <= req_wdata[31:28];
+          end
+          RegJobBlockLo: stage_q.block[31:0] <= req_wdata;
+          RegJobBlockHi: stage_q.block[BlockNumWidth-1:32] <= req_wdata[BlockNumWidth-33:0];
+          RegMixStep: stage_q.mix_step <= req_wdata;
+          RegResampleStep: stage_q.resample_step <= req_wdata;
+          RegCodeStep: stage_q.code_step <= req_wdata;
+          RegDopplerStart: stage_q.doppler_start <= req_wdata;
+          RegDopplerStep: stage_q.doppler_step <= req_wdata;
+          RegSearch: begin
+            stage_q.bin_count <= req_wdata[6:0];
+            stage_q.threshold <= req_wdata[31:16];
+          end
+          RegStartChip: stage_q.start_chip <= req_wdata[15:0];
+          RegCodeG1Taps: begin
+            stage_q.code.g1_feedback <= req_wdata[13:0];
+            stage_q.code.g1_output   <= req_wdata[29:16];
+          end
+          RegCodeG1Init: begin
+            stage_q.code.g1_init <= req_wdata[13:0];
+            stage_q.code.g1_restart <= req_wdata[31:16];
+          end
+          RegCodeG2Taps: begin
+            stage_q.code.g2_feedback <= req_wdata[13:0];
+            stage_q.code.g2_output   <= req_wdata[29:16];
+          end
+          RegCodeG2Init: begin
+            stage_q.code.g2_init <= req_wdata[13:0];
+            stage_q.code.g2_restart <= req_wdata[31:16];
+          end
+          RegCodeLength: begin
+            stage_q.code.length <= req_wdata[15:0];
+            stage_q.code.memory_base <= req_wdata[27:16];
+            stage_q.code.source <= code_source_e'(req_wdata[31]);
+          end
+          RegIrqEnable: irq_enable_q <= req_wdata[IrqSources-1:0];
+          default: ;
+        endcase
+      end
     end
   end
 

@@ -6,54 +6,54 @@ module nen_acq_replica
     parameter type code_req_t = nen_pkg::code_ram_req_t,
     parameter type code_rsp_t = nen_pkg::code_ram_rsp_t
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           start_i,
-    input  code_cfg_t                      code_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  code_cfg_t                       code_i,
     input  logic        [CodeChipWidth-1:0] start_chip_i,
     input  logic        [AcqPhaseWidth-1:0] code_step_i,
     input  logic        [ AcqLog2Width-1:0] log2_points_i,
-    input  logic                           half_i,
-    output logic                           busy_o,
+    input  logic                            half_i,
+    output logic                            busy_o,
     // one replica point per valid, +1, -1 or 0
-    output logic                           out_valid_o,
+    output logic                            out_valid_o,
     output logic signed [              1:0] out_value_o,
     // code RAM port
-    output logic                           ram_req_valid_o,
-    input  logic                           ram_req_ready_i,
-    output code_req_t                      ram_req_o,
-    input  code_rsp_t                      ram_rsp_i
+    output logic                            ram_req_valid_o,
+    input  logic                            ram_req_ready_i,
+    output code_req_t                       ram_req_o,
+    input  code_rsp_t                       ram_rsp_i
 );
 
   typedef enum logic [2:0] {
     ReplicaIdle,
-    ReplicaSkip,   // generator advancing to the start chip
+    ReplicaSkip,  // generator advancing to the start chip
     ReplicaRun,
-    ReplicaDrain   // a fill still on its way
+    ReplicaDrain  // a fill still on its way
   } replica_state_e;
 
-  replica_state_e                           state_q;
-  code_cfg_t                                code_q;
-  logic           [     CodeChipWidth-1:0]  skip_q;       // chips still to skip
-  logic           [     AcqPhaseWidth-1:0]  step_q;
-  logic           [     AcqPhaseWidth-1:0]  phase_q;
-  logic           [       AcqLagWidth:0]    point_q;
-  logic           [       AcqLagWidth:0]    points_q;
-  logic           [       AcqLagWidth:0]    coded_q;      // points that take chips
-  code_gen_state_t                          gen_state_q;  // state for the next fill
-  logic                                     request_q;    // a fill request is waiting
-  logic                                     flight_q;     // a fill is accepted and not yet answered
-  logic           [       WindowChips-1:0]  chips_q;
-  logic           [  WindowCountWidth-1:0]  chip_count_q;
-  logic           [  WindowCountWidth-1:0]  chip_index_q;
+  replica_state_e                         state_q;
+  code_cfg_t                              code_q;
+  logic            [   CodeChipWidth-1:0] skip_q;  // chips still to skip
+  logic            [   AcqPhaseWidth-1:0] step_q;
+  logic            [   AcqPhaseWidth-1:0] phase_q;
+  logic            [       AcqLagWidth:0] point_q;
+  logic            [       AcqLagWidth:0] points_q;
+  logic            [       AcqLagWidth:0] coded_q;  // points that take chips
+  code_gen_state_t                        gen_state_q;  // state for the next fill
+  logic                                   request_q;  // a fill request is waiting
+  logic                                   flight_q;  // a fill is accepted and not yet answered
+  logic            [     WindowChips-1:0] chips_q;
+  logic            [WindowCountWidth-1:0] chip_count_q;
+  logic            [WindowCountWidth-1:0] chip_index_q;
 
-  code_fill_req_t                           fill_req;
-  code_fill_rsp_t                           fill_rsp;
-  logic                                     fill_req_ready;
-  logic                                     fill_rsp_valid;
-  logic                                     fill_rsp_ready;
-  logic                                     fill_accept;
-  logic                                     fill_return;
+  code_fill_req_t                         fill_req;
+  code_fill_rsp_t                         fill_rsp;
+  logic                                   fill_req_ready;
+  logic                                   fill_rsp_valid;
+  logic                                   fill_rsp_ready;
+  logic                                   fill_accept;
+  logic                                   fill_return;
 
   // FILLS
   always_comb begin
@@ -206,7 +206,9 @@ module nen_acq_replica
 
   assign busy_o = (state_q != ReplicaIdle);
   assign out_valid_o = emit;
-  assign out_value_o = !coded ? 2'sd0 : chips_q[chip_index_q[$clog2(WindowChips)-1:0]] ? -2'sd1 : 2'sd1;
+  assign out_value_o = !coded ? 2'sd0 : chips_q[chip_index_q[$clog2(
+      WindowChips
+  )-1:0]] ? -2'sd1 : 2'sd1;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

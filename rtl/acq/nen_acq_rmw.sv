@@ -10,11 +10,11 @@ module nen_acq_rmw
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    input  logic [WordAddrWidth-1:0] last_word_i,  // N / WordPoints - 1
+    input  logic [WordAddrWidth-1:0] last_word_i,     // N / WordPoints - 1
     // point arriving for its stored value
     input  logic                     arrive_i,
     input  logic [  AcqLagWidth-1:0] arrive_index_i,
-    output logic [   PointWidth-1:0] old_o,         // stored value, the cycle after the arrival
+    output logic [   PointWidth-1:0] old_o,           // stored value, the cycle after the arrival
     // new value of a point, in the arrival order
     input  logic                     store_i,
     input  logic [  AcqLagWidth-1:0] store_index_i,
@@ -23,21 +23,21 @@ module nen_acq_rmw
 
   typedef logic [WordPoints-1:0][PointWidth-1:0] word_t;
 
-  logic [WordAddrWidth-1:0] arrive_word;
-  logic [     SelWidth-1:0] arrive_sel;
-  logic [WordAddrWidth-1:0] store_word;
-  logic [     SelWidth-1:0] store_sel;
-  logic                     read;
-  logic [WordAddrWidth-1:0] read_addr;
-  logic                     write;
-  word_t                    rdata;
-  word_t                    wdata;
-  word_t                    incoming;
-  word_t                    next_q;
-  word_t                    current_q;
-  word_t                    pending_q;
-  logic                     fresh_q;
-  logic [   PointWidth-1:0] old_q;
+  logic  [WordAddrWidth-1:0] arrive_word;
+  logic  [     SelWidth-1:0] arrive_sel;
+  logic  [WordAddrWidth-1:0] store_word;
+  logic  [     SelWidth-1:0] store_sel;
+  logic                      read;
+  logic  [WordAddrWidth-1:0] read_addr;
+  logic                      write;
+  word_t                     rdata;
+  word_t                     wdata;
+  word_t                     incoming;
+  word_t                     next_q;
+  word_t                     current_q;
+  word_t                     pending_q;
+  logic                      fresh_q;
+  logic  [   PointWidth-1:0] old_q;
 
   assign arrive_word = arrive_index_i[SelWidth+:WordAddrWidth];
   assign arrive_sel = arrive_index_i[SelWidth-1:0];

@@ -9,7 +9,7 @@ module nen_acq_rot
     input  logic                           rst_ni,
     input  logic                           valid_i,
     input  sample_t                        sample_i,
-    input  logic        [             7:0] phase_i,  // top bits of the phase
+    input  logic        [             7:0] phase_i,   // top bits of the phase
     input  logic        [   SideWidth-1:0] side_i,
     output logic                           valid_o,
     output logic signed [AcqWipeWidth-1:0] re_o,
@@ -31,19 +31,19 @@ module nen_acq_rot
       .sin_o  (sin_value)
   );
 
-  logic                                valid_q        [3];
-  logic        [       SideWidth-1:0]  side_q         [3];
-  logic signed [       TrigWidth-1:0]  cos_q;
-  logic signed [       TrigWidth-1:0]  sin_q;
-  sample_t                             sample_q;
-  logic signed [    ProductWidth-1:0]  icos_q;
-  logic signed [    ProductWidth-1:0]  qsin_q;
-  logic signed [    ProductWidth-1:0]  qcos_q;
-  logic signed [    ProductWidth-1:0]  isin_q;
-  logic signed [        SumWidth-1:0]  re_sum;
-  logic signed [        SumWidth-1:0]  im_sum;
-  logic signed [    AcqWipeWidth-1:0]  re_q;
-  logic signed [    AcqWipeWidth-1:0]  im_q;
+  logic                           valid_q  [3];
+  logic        [   SideWidth-1:0] side_q   [3];
+  logic signed [   TrigWidth-1:0] cos_q;
+  logic signed [   TrigWidth-1:0] sin_q;
+  sample_t                        sample_q;
+  logic signed [ProductWidth-1:0] icos_q;
+  logic signed [ProductWidth-1:0] qsin_q;
+  logic signed [ProductWidth-1:0] qcos_q;
+  logic signed [ProductWidth-1:0] isin_q;
+  logic signed [    SumWidth-1:0] re_sum;
+  logic signed [    SumWidth-1:0] im_sum;
+  logic signed [AcqWipeWidth-1:0] re_q;
+  logic signed [AcqWipeWidth-1:0] im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,27 +6,27 @@ module nen_acq_search
     parameter type code_req_t = nen_pkg::code_ram_req_t,
     parameter type code_rsp_t = nen_pkg::code_ram_rsp_t
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   start_i,
-    input  acq_job_t                               job_i,
-    input  logic          [AcqPointCountWidth-1:0] points_i,        // T
-    output logic                                   done_o,          // strobe, every bin is in
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     start_i,
+    input  acq_job_t                                 job_i,
+    input  logic          [  AcqPointCountWidth-1:0] points_i,          // T
+    output logic                                     done_o,            // strobe, every bin is in
     // capture writes to the snapshot
-    input  logic                                   snap_we_i,
+    input  logic                                     snap_we_i,
     input  logic          [$clog2(AcqSnapWords)-1:0] snap_addr_i,
-    input  logic          [  AcqSnapWordWidth-1:0] snap_wdata_i,
+    input  logic          [    AcqSnapWordWidth-1:0] snap_wdata_i,
     // code RAM port
-    output logic                                   code_req_valid_o,
-    input  logic                                   code_req_ready_i,
-    output code_req_t                              code_req_o,
-    input  code_rsp_t                              code_rsp_i,
+    output logic                                     code_req_valid_o,
+    input  logic                                     code_req_ready_i,
+    output code_req_t                                code_req_o,
+    input  code_rsp_t                                code_rsp_i,
     // results
-    output acq_bin_peak_t                          best_o,
-    output logic          [       AcqBinWidth-1:0] best_bin_o,
-    output logic          [     AcqNoiseWidth-1:0] noise_o,
-    input  logic          [       AcqBinWidth-1:0] read_bin_i,
-    output acq_bin_peak_t                          read_peak_o
+    output acq_bin_peak_t                            best_o,
+    output logic          [         AcqBinWidth-1:0] best_bin_o,
+    output logic          [       AcqNoiseWidth-1:0] noise_o,
+    input  logic          [         AcqBinWidth-1:0] read_bin_i,
+    output acq_bin_peak_t                            read_peak_o
 );
 
   typedef enum logic [2:0] {
@@ -39,21 +39,23 @@ module nen_acq_search
     SearchFinish      // last sums into the peak stage
   } search_state_e;
 
-  search_state_e state_q;
-  acq_job_t      job_q;
-  logic          flush_inverse_q;
+  search_state_e                    state_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // code fields go to the replica at the start
+  acq_job_t                         job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             flush_inverse_q;
 
   // ==========================================================================
   // REPLICA AND WIPE
   // ==========================================================================
-  logic                           replica_busy;
-  logic                           replica_valid;
-  logic signed [             1:0] replica_value;
-  logic                           wipe_busy;
-  logic                           wipe_valid;
-  logic signed [AcqWipeWidth-1:0] wipe_re;
-  logic signed [AcqWipeWidth-1:0] wipe_im;
-  logic                           data_start;
+  logic                             replica_busy;
+  logic                             replica_valid;
+  logic signed   [             1:0] replica_value;
+  logic                             wipe_busy;
+  logic                             wipe_valid;
+  logic signed   [AcqWipeWidth-1:0] wipe_re;
+  logic signed   [AcqWipeWidth-1:0] wipe_im;
+  logic                             data_start;
 
   nen_acq_replica #(
       .code_req_t(code_req_t),
@@ -170,6 +172,7 @@ module nen_acq_search
       .code_i       (state_q == SearchCode || state_q == SearchCodeFlush),
       .log2_points_i(job_q.log2_points),
       .in_valid_i   (forward_valid),
+      .in_first_i   (forward_first),
       .in_re_i      (forward_re),
       .in_im_i      (forward_im),
       .busy_o       (spec_busy),
@@ -204,16 +207,16 @@ module nen_acq_search
   // ==========================================================================
   // SUMS AND PEAKS
   // ==========================================================================
-  logic                           coherent_valid;
-  logic signed [ AcqCohWidth-1:0] coherent_re;
-  logic signed [ AcqCohWidth-1:0] coherent_im;
-  logic        [ AcqLagWidth-1:0] coherent_index;
-  logic                           coherent_first;
-  logic                           coherent_last;
-  logic                           power_valid;
+  logic                            coherent_valid;
+  logic signed [  AcqCohWidth-1:0] coherent_re;
+  logic signed [  AcqCohWidth-1:0] coherent_im;
+  logic        [  AcqLagWidth-1:0] coherent_index;
+  logic                            coherent_first;
+  logic                            coherent_last;
+  logic                            power_valid;
   logic        [AcqPowerWidth-1:0] power;
-  logic        [ AcqLagWidth-1:0] power_index;
-  logic                           peak_done;
+  logic        [  AcqLagWidth-1:0] power_index;
+  logic                            peak_done;
 
   nen_acq_coh u_coherent (
       .clk_i        (clk_i),

@@ -11,6 +11,7 @@ module nen_acq_spec
     input  logic        [AcqLog2Width-1:0] log2_points_i,
     // forward transform output
     input  logic                           in_valid_i,
+    input  logic                           in_first_i,
     input  logic signed [ AcqFftWidth-1:0] in_re_i,
     input  logic signed [ AcqFftWidth-1:0] in_im_i,
     output logic                           busy_o,         // code words or products on their way
@@ -39,11 +40,11 @@ module nen_acq_spec
   typedef spec_t [WordPoints-1:0] word_t;
 
   // POSITION
-  logic [AcqLagWidth-1:0]   position_q;
-  logic [AcqLagWidth-1:0]   last_position;
+  logic [  AcqLagWidth-1:0] position_q;
+  logic [  AcqLagWidth-1:0] last_position;
   logic [WordAddrWidth-1:0] word;
   logic [WordAddrWidth-1:0] last_word;
-  logic [SelWidth-1:0]      sel;
+  logic [     SelWidth-1:0] sel;
 
   assign last_position = AcqLagWidth'((32'd1 << log2_points_i) - 1);
   assign last_word = last_position[AcqLagWidth-1:SelWidth];
@@ -64,14 +65,15 @@ module nen_acq_spec
   // CODE SPECTRUM
   // ==========================================================================
   logic                           code_valid_q;
-  logic [      AcqLagWidth-1:0]   code_position_q;
+  logic        [ AcqLagWidth-1:0] code_position_q;
   logic signed [ShiftedWidth-1:0] code_re_q;
   logic signed [ShiftedWidth-1:0] code_im_q;
   word_t                          pack_q;
   word_t                          code_word;
   spec_t                          scaled;
 
-  function automatic logic signed [AcqSpecWidth-1:0] saturate(logic signed [ShiftedWidth-1:0] value);
+  function automatic logic signed [AcqSpecWidth-1:0] saturate(
+      logic signed [ShiftedWidth-1:0] value);
     if (value > 32767) return 16'sd32767;
     if (value < -32768) return 16'sh8000;
     return value[AcqSpecWidth-1:0];
@@ -108,13 +110,13 @@ module nen_acq_spec
   // ==========================================================================
   // SPECTRUM RAM
   // ==========================================================================
-  logic  code_write;
-  logic  read;
-  logic  [WordAddrWidth-1:0] read_addr;
+  logic code_write;
+  logic read;
+  logic [WordAddrWidth-1:0] read_addr;
   word_t rdata;
   word_t next_q;
   word_t current_q;
-  logic  fresh_q;
+  logic fresh_q;
   spec_t spec_q;
 
   // A data stream fetches word 0 at its start and each later word at the first point of the word before.
@@ -170,18 +172,18 @@ module nen_acq_spec
   logic signed [AcqFftWidth-1:0] out_re_q;
   logic signed [AcqFftWidth-1:0] out_im_q;
 
-  function automatic logic signed [PartWidth-1:0] high(logic signed [AcqFftWidth-1:0] value,
-                                                       logic signed [AcqSpecWidth-1:0] factor);
-    return PartWidth'(value[AcqFftWidth-1:PieceWidth]) * PartWidth'(factor);
+  function automatic logic signed [PartWidth-1:0] high(
+      logic signed [AcqFftWidth-PieceWidth-1:0] value, logic signed [AcqSpecWidth-1:0] factor);
+    return PartWidth'(value) * PartWidth'(factor);
   endfunction
 
-  function automatic logic signed [PartWidth-1:0] low(logic signed [AcqFftWidth-1:0] value,
+  function automatic logic signed [PartWidth-1:0] low(logic [PieceWidth-1:0] value,
                                                       logic signed [AcqSpecWidth-1:0] factor);
-    return PartWidth'($signed({1'b0, value[PieceWidth-1:0]})) * PartWidth'(factor);
+    return PartWidth'($signed({1'b0, value})) * PartWidth'(factor);
   endfunction
 
-  function automatic logic signed [ProductWidth-1:0] join_parts(logic signed [PartWidth-1:0] high_part,
-                                                                logic signed [PartWidth-1:0] low_part);
+  function automatic logic signed [ProductWidth-1:0] join_parts(
+      logic signed [PartWidth-1:0] high_part, logic signed [PartWidth-1:0] low_part);
     return (ProductWidth'(high_part) <<< PieceWidth) + ProductWidth'(low_part);
   endfunction
 
@@ -200,14 +202,14 @@ module nen_acq_spec
     w_re_q <= in_re_i;
     w_im_q <= in_im_i;
 
-    rr_high_q <= high(w_re_q, spec_q.re);
-    rr_low_q <= low(w_re_q, spec_q.re);
-    ii_high_q <= high(w_im_q, spec_q.im);
-    ii_low_q <= low(w_im_q, spec_q.im);
-    ir_high_q <= high(w_im_q, spec_q.re);
-    ir_low_q <= low(w_im_q, spec_q.re);
-    ri_high_q <= high(w_re_q, spec_q.im);
-    ri_low_q <= low(w_re_q, spec_q.im);
+    rr_high_q <= high(w_re_q[AcqFftWidth-1:PieceWidth], spec_q.re);
+    rr_low_q <= low(w_re_q[PieceWidth-1:0], spec_q.re);
+    ii_high_q <= high(w_im_q[AcqFftWidth-1:PieceWidth], spec_q.im);
+    ii_low_q <= low(w_im_q[PieceWidth-1:0], spec_q.im);
+    ir_high_q <= high(w_im_q[AcqFftWidth-1:PieceWidth], spec_q.re);
+    ir_low_q <= low(w_im_q[PieceWidth-1:0], spec_q.re);
+    ri_high_q <= high(w_re_q[AcqFftWidth-1:PieceWidth], spec_q.im);
+    ri_low_q <= low(w_re_q[PieceWidth-1:0], spec_q.im);
 
     rr_q <= join_parts(rr_high_q, rr_low_q);
     ii_q <= join_parts(ii_high_q, ii_low_q);
@@ -229,6 +231,10 @@ module nen_acq_spec
   /* verilator lint_off SYNCASYNCNET */
   WriteOnlyInCode :
   assert property (@(posedge clk_i) disable iff (!rst_ni) code_write |-> !read);
+
+  FirstPointAligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i |-> in_first_i == (position_q == '0));
 
   DataStartIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_start_i |-> !in_valid_i);

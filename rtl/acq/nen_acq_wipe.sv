@@ -3,20 +3,20 @@ module nen_acq_wipe
   import nen_pkg::*;
   import nen_acq_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // capture writes
-    input  logic                                  snap_we_i,
+    input  logic                                   snap_we_i,
     input  logic        [$clog2(AcqSnapWords)-1:0] snap_addr_i,
     input  logic        [    AcqSnapWordWidth-1:0] snap_wdata_i,
     // sweep
-    input  logic                                  start_i,
+    input  logic                                   start_i,
     input  logic        [  AcqPointCountWidth-1:0] points_i,         // T, a multiple of 1,024
     input  logic        [         AcqBinWidth-1:0] bins_i,
     input  logic signed [       AcqPhaseWidth-1:0] doppler_start_i,
     input  logic signed [       AcqPhaseWidth-1:0] doppler_step_i,
-    output logic                                  busy_o,
-    output logic                                  out_valid_o,
+    output logic                                   busy_o,
+    output logic                                   out_valid_o,
     output logic signed [        AcqWipeWidth-1:0] out_re_o,
     output logic signed [        AcqWipeWidth-1:0] out_im_o
 );
@@ -31,19 +31,19 @@ module nen_acq_wipe
     WipeRun
   } wipe_state_e;
 
-  wipe_state_e                              state_q;
-  logic        [  AcqPointCountWidth-1:0]   point_q;       // t within the bin
-  logic        [  AcqPointCountWidth-1:0]   last_point_q;
-  logic        [         AcqBinWidth-1:0]   bin_q;
-  logic        [         AcqBinWidth-1:0]   last_bin_q;
-  logic        [       AcqPhaseWidth-1:0]   frequency_q;
-  logic        [       AcqPhaseWidth-1:0]   phase_q;
-  logic signed [       AcqPhaseWidth-1:0]   step_q;
-  logic                                     emit;
-  logic                                     bin_end;
-  logic        [       WordAddrWidth-1:0]   word;
-  logic        [       WordAddrWidth-1:0]   last_word;
-  logic        [            SelWidth-1:0]   sel;
+  wipe_state_e                          state_q;
+  logic        [AcqPointCountWidth-1:0] point_q;  // t within the bin
+  logic        [AcqPointCountWidth-1:0] last_point_q;
+  logic        [       AcqBinWidth-1:0] bin_q;
+  logic        [       AcqBinWidth-1:0] last_bin_q;
+  logic        [     AcqPhaseWidth-1:0] frequency_q;
+  logic        [     AcqPhaseWidth-1:0] phase_q;
+  logic signed [     AcqPhaseWidth-1:0] step_q;
+  logic                                 emit;
+  logic                                 bin_end;
+  logic        [     WordAddrWidth-1:0] word;
+  logic        [     WordAddrWidth-1:0] last_word;
+  logic        [          SelWidth-1:0] sel;
 
   assign emit = (state_q == WipeRun);
   assign bin_end = emit && (point_q == last_point_q);
@@ -90,7 +90,7 @@ module nen_acq_wipe
             phase_q <= phase_q + frequency_q;
           end
         end
-        default: state_q <= WipeIdle;
+        default:   state_q <= WipeIdle;
       endcase
     end
   end
@@ -101,7 +101,7 @@ module nen_acq_wipe
   // Word 0 is read while priming, and every later word at the first point of the word before it, wrapping at
   // the end of the bin.
   logic                        read;
-  logic [WordAddrWidth-1:0]    read_addr;
+  logic [   WordAddrWidth-1:0] read_addr;
   logic [AcqSnapWordWidth-1:0] rdata;
   logic [AcqSnapWordWidth-1:0] next_q;
   logic [AcqSnapWordWidth-1:0] current_q;
