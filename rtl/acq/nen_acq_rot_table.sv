@@ -1038,4 +1038,13 @@ module nen_acq_rot_table (
     endcase
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  always_comb begin
+    TableOnCircle :
+    assert (int'(cos_o) * int'(cos_o) + int'(sin_o) * int'(sin_o) >= 65536 - 512 &&
+            int'(cos_o) * int'(cos_o) + int'(sin_o) * int'(sin_o) <= 65536 + 512);
+  end
+`endif
+
 endmodule
