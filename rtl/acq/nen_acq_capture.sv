@@ -82,19 +82,20 @@ module nen_acq_capture
   logic                          word_valid_q;
   logic [    SampleSelWidth-1:0] sample_sel_q;
   logic [     AcqPhaseWidth-1:0] mix_phase_q;
-  logic [     AcqPhaseWidth-1:0] resample_q;
+  logic [       AcqPhaseWidth:0] resample_q;  // accumulator after the next sample, with its carry
   logic [AcqPointCountWidth-1:0] carries_q;
+  logic                          final_q;  // the next carry makes the last point
   logic                          issued_q;  // every point has its last sample
   logic                          issue;
   logic                          carry;
-  logic [     AcqPhaseWidth-1:0] resample_next;
   logic                          last_issue;
   logic                          load;
   logic                          first_take;
 
   assign issue = (state_q == CaptureRun) && word_valid_q && !issued_q;
-  assign {carry, resample_next} = {1'b0, resample_q} + {1'b0, resample_step_q};
-  assign last_issue = issue && carry && (carries_q == points_q - 1'b1);
+  // The carry of the next sample is kept ready in a register, so the pop does not wait for the adder.
+  assign carry = resample_q[AcqPhaseWidth];
+  assign last_issue = issue && carry && final_q;
   assign first_take = (state_q == CaptureFirst) && rsp.valid && !rsp.flags.overrun && !band_reset;
   assign load = first_take ||
       ((state_q == CaptureRun) && !issued_q && !last_issue && !need_start_q && rsp.valid &&
@@ -109,13 +110,15 @@ module nen_acq_capture
       mix_phase_q <= '0;
       resample_q <= '0;
       carries_q <= '0;
+      final_q <= 1'b0;
       issued_q <= 1'b0;
     end else if (start_i) begin
       word_valid_q <= 1'b0;
       sample_sel_q <= '0;
       mix_phase_q <= '0;
-      resample_q <= '0;
+      resample_q <= {1'b0, job_i.resample_step};
       carries_q <= '0;
+      final_q <= 1'b0;
       issued_q <= 1'b0;
     end else if (abort) begin
       word_valid_q <= 1'b0;
@@ -131,9 +134,10 @@ module nen_acq_capture
       end
       if (issue) begin
         mix_phase_q <= mix_phase_q + mix_step_q;
-        resample_q  <= resample_next;
+        resample_q  <= {1'b0, resample_q[AcqPhaseWidth-1:0]} + {1'b0, resample_step_q};
         if (carry) begin
           carries_q <= carries_q + 1'b1;
+          final_q   <= (carries_q + AcqPointCountWidth'(2) == points_q);
         end
         if (last_issue) begin
           issued_q <= 1'b1;
@@ -297,7 +301,9 @@ module nen_acq_capture
       unique case (state_q)
         CaptureIdle: begin
           if (start_i) begin
-            state_q <= CaptureWait;
+            // a band reset in the start cycle ends the job as if it had been waiting
+            state_q <= band_reset_i[job_i.band] ? CaptureResult : CaptureWait;
+            status_q <= AcqBandReset;
             band_q <= BandWidth'(job_i.band);
             mix_step_q <= job_i.mix_step;
             resample_step_q <= job_i.resample_step;
