@@ -693,7 +693,7 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        job with no snapshot, and a core reset in mid-job with a read in the first cycle after it.
      - passes, 579 checks
    * - ``acq_search``
-     - Nine jobs on a synthetic C/A signal in noise, every record compared bit for bit: the target case captured
+     - Eleven jobs on a synthetic C/A signal in noise, every record compared bit for bit: the target case captured
        through a ring port model with mixing and resampling; reuse jobs at N = 1,024 (2 x 2 sums), 4,096 in half
        mode with start chip 700, and 8,192 with two coherent blocks on a memory code read through a code RAM model;
        a capture of the next block with a negative mix step; a late capture; a band reset of a running capture

@@ -25,6 +25,8 @@ PERIOD = acq_ref.lfsr_period(PRN3["g1_fb"], PRN3["g1_out"], PRN3["g1_init"], PRN
 SAMPLE_RATE = 4.096e6  # ring samples per second of this synthetic band
 POINT_RATE = 2.048e6
 MEMORY_BASE = 100
+FULL_BLOCK = 130
+FULL_POINTS = 32768
 
 
 def step32(cycles_per_unit):
@@ -42,6 +44,14 @@ def make_samples(rng):
     x = signal + noise
     i = np.clip(np.round(x.real), -8, 7).astype(np.int64)
     q = np.clip(np.round(x.imag), -8, 7).astype(np.int64)
+
+    # full scale from FULL_BLOCK on: every 8,192-point block is the replica at one chip per point, times 7
+    p = (np.arange(FULL_POINTS + 1) - 1) % 8192
+    chips = np.array(PERIOD)[np.maximum(p - 1, 0) % 1023]
+    full = 7 * (1 - 2 * chips)
+    first = FULL_BLOCK * 512
+    i[first:first + FULL_POINTS + 1] = full
+    q[first:first + FULL_POINTS + 1] = full
     return ((q & 0xF) << 4) | (i & 0xF)
 
 
@@ -99,6 +109,10 @@ def main():
         7: job(7, capture=0, block=105, log2=13, coherent=2, noncoherent=2, bins=2),
         8: job(8, capture=2, log2=10, bins=1),
         9: job(9, band=1, capture=0, block=50, bins=1),
+        10: job(10, capture=0, block=FULL_BLOCK, log2=13, coherent=4, bins=1, shift=0, mix_step=0,
+                resample_step=0xFFFF_FFFF, code_step=0xFFFF_FFFF, doppler_start=0, doppler_step=0),
+        11: job(11, log2=13, noncoherent=4, bins=2, code_step=0xFFFF_FFFF, doppler_start=0,
+                doppler_step=step32(1 / 8192)),
     }
 
     script = code_lines[:]
@@ -117,6 +131,10 @@ def main():
     script += ["records 19"]
     script += job_writes(jobs[9])
     script += ["cycles 300", "band_reset 1", "records 20"]
+    script += ["publish 0 126 200 700"]
+    script += job_writes(jobs[10])
+    script += job_writes(jobs[11])
+    script += ["records 24"]
     (BUILD / "script.txt").write_text("\n".join(script) + "\n")
 
     # EXPECTED RECORDS
@@ -142,6 +160,13 @@ def main():
     expected += [(8, r) for r in acq_ref.records(jobs[8], 3, acq_ref.flag_word(0, 0, 0, 0, 0, 0, 0), 0, 0, 0)]
     expected += [(9, r) for r in acq_ref.records(jobs[9], 2, acq_ref.flag_word(0, 0, 0, 0, 0, 1, 0), 50 * 512,
                                                   0, 0)]
+    full_i, full_q, _ = acq_ref.capture(samples[FULL_BLOCK * 512:], 0, 0xFFFF_FFFF, 0, FULL_POINTS)
+    for t in (10, 11):
+        result = acq_ref.search(full_i, full_q, jobs[t], PERIOD)
+        expected += [(t, r) for r in acq_ref.records(jobs[t], 0, flags_ok, FULL_BLOCK * 512, int(t == 10),
+                                                      FULL_POINTS if t == 10 else 0, result)]
+        print(f"job {t}: best {result['best']} ({result['best'] / 2**37:.3f} of 2^37) at lag "
+              f"{result['best_phase']}, detected {int(result['detected'])}")
 
     # BUILD AND RUN
     build_jobs = os.environ.get("BUILD_JOBS", "2")
@@ -196,7 +221,7 @@ def main():
             failures += 1
     if failures:
         return 1
-    print(f"acq_search: {len(got)} records of 9 jobs match the reference; target case {search_cycles[1]} "
+    print(f"acq_search: {len(got)} records of 11 jobs match the reference; target case {search_cycles[1]} "
           f"search cycles (limit {TARGET_CYCLES})")
     print("PASS")
     return 0
