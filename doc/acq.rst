@@ -697,8 +697,9 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        through a ring port model with mixing and resampling; reuse jobs at N = 1,024 (2 x 2 sums), 4,096 in half
        mode with start chip 700, and 8,192 with two coherent blocks on a memory code read through a code RAM model;
        a capture of the next block with a negative mix step; a late capture; a band reset of a running capture
-       and of a waiting one; a reuse job after the band reset (NoSnapshot). Random ready on the record port and the
-       code RAM.
-     - passes, 20 records. Target case 848,394 search cycles.
+       and of a waiting one; a reuse job after the band reset (NoSnapshot); a full-scale capture of 32,768 points
+       searched at N = 8,192 all coherent (peak 0.92 x 2^37) and all non-coherent. Random ready on the record
+       port and the code RAM.
+     - passes, 24 records. Target case 848,394 search cycles.
 
 Not run for this unit: synthesis and timing, and the 500-trial decision comparison with a floating-point search.
