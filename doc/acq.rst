@@ -236,7 +236,7 @@ The staging registers are read-write and reset to 0. A push copies them into the
      - ``STATUS``
      - RO
      - 2:0 jobs queued (not counting the running one), 3 a job is running, 5:4 phase (0 idle, 1 waiting for its
-       block, 2 capturing, 3 searching or writing its records), 15:8 tag of the running job
+       block, 2 capturing, 3 searching or writing its records), 15:8 tag of the running job (0 when idle)
    * - 0x048
      - ``JOBS_DONE``
      - RO

@@ -80,7 +80,7 @@ module nen_acq
       .band_reset_i     (band_reset_i),
       .running_i        (state_q != JobIdle),
       .phase_i          (phase),
-      .running_tag_i    (job_q.tag),
+      .running_tag_i    ((state_q != JobIdle) ? job_q.tag : '0),
       .result_i         (result),
       .result_tag_i     (job_q.tag),
       .result_status_i  (status_q),

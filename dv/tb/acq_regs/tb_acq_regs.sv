@@ -202,7 +202,7 @@ module tb_acq_regs;
                                int unsigned tag);
     int unsigned q, r, p, t;
     status(q, r, p, t);
-    check(q == queued && r == running && p == phase && (running == 0 || t == tag), $sformatf(
+    check(q == queued && r == running && p == phase && t == (running ? tag : 0), $sformatf(
           "STATUS queued %0d running %0d phase %0d tag %0d, expected %0d %0d %0d %0d",
           q,
           r,
