@@ -1,6 +1,7 @@
 // top: nen_acq
 rtl/nen_pkg.sv
 rtl/acq/nen_acq_pkg.sv
+rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv
 rtl/regs/nen_regs_axil.sv

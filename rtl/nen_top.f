@@ -1,5 +1,6 @@
 // top: nen_top
 rtl/nen_pkg.sv
+rtl/acq/nen_acq_pkg.sv
 rtl/common/nen_sync.sv
 rtl/common/nen_reset_sync.sv
 rtl/common/nen_ram_pkg.sv
@@ -46,6 +47,15 @@ rtl/loop/nen_loop_disc.sv
 rtl/loop/nen_loop_filter.sv
 rtl/loop/nen_loop.sv
 rtl/time/nen_time.sv
+rtl/time/nen_time_entry.sv
+rtl/epoch/nen_epoch_emit.sv
+rtl/epoch/nen_epoch.sv
+rtl/lock/nen_lock_front.sv
+rtl/lock/nen_lock_update.sv
+rtl/lock/nen_lock_post.sv
+rtl/lock/nen_lock_core.sv
+rtl/lock/nen_lock_regs.sv
+rtl/lock/nen_lock.sv
 rtl/dma/nen_dma_fifo.sv
 rtl/dma/nen_dma_rings.sv
 rtl/dma/nen_dma_cmdq.sv
@@ -55,8 +65,27 @@ rtl/regs/nen_regs.sv
 rtl/regs/nen_regs_chan_gen.sv
 rtl/regs/nen_regs_chan_band.sv
 rtl/regs/nen_regs_chan.sv
+rtl/acq/nen_acq_fft_rom.sv
+rtl/acq/nen_acq_fft_slot.sv
+rtl/acq/nen_acq_fft_delay.sv
+rtl/acq/nen_acq_fft_mul.sv
+rtl/acq/nen_acq_fft_stage.sv
+rtl/acq/nen_acq_fft.sv
+rtl/acq/nen_acq_rot_table.sv
+rtl/acq/nen_acq_rot.sv
+rtl/acq/nen_acq_regs.sv
+rtl/acq/nen_acq_capture.sv
+rtl/acq/nen_acq_replica.sv
+rtl/acq/nen_acq_wipe.sv
+rtl/acq/nen_acq_spec.sv
+rtl/acq/nen_acq_rmw.sv
+rtl/acq/nen_acq_coh.sv
+rtl/acq/nen_acq_ncoh.sv
+rtl/acq/nen_acq_peak.sv
+rtl/acq/nen_acq_record.sv
+rtl/acq/nen_acq_search.sv
+rtl/acq/nen_acq.sv
 rtl/top/nen_axil_demux.sv
-rtl/top/nen_axil_error.sv
 rtl/top/nen_band.sv
 rtl/top/nen_lane_crossing.sv
 rtl/top/nen_top.sv

@@ -31,6 +31,8 @@ module nen_band
     output block_num_t   published_block_o,
     output logic         overrun_o,
     output logic         time_lost_o,
+    output logic         fe_valid_o,
+    output fe_sample_t   fe_sample_o,
 
     // acquisition port of the ring
     input  ring_req_t  acq_req_i,
@@ -98,6 +100,8 @@ module nen_band
   );
 
   assign time_lost_o = time_lost;
+  assign fe_valid_o  = fe_valid;
+  assign fe_sample_o = fe_sample;
 
   // ==========================================================================
   // SAMPLE RING

@@ -1,4 +1,4 @@
-// Nenana-GNSS baseband: two bands of lanes, loop engine, time base, record DMA and registers.
+// Nenana-GNSS baseband: two bands of lanes, acquisition, loops, lock detection, epochs, time base, DMA and registers.
 module nen_top
   import nen_pkg::*;
 #(
@@ -37,6 +37,7 @@ module nen_top
 
   localparam int unsigned LanesPerBand = CFG.lanes_per_band;
   localparam int unsigned Lanes = Bands * LanesPerBand;
+  localparam int unsigned Channels = nen_channels(CFG);
   localparam int unsigned Rings = CFG.record_rings;
   localparam int unsigned RecordPorts = 4;
   localparam int unsigned CodePorts = Lanes + 2;
@@ -108,27 +109,33 @@ module nen_top
   block_num_t    [      Bands-1:0] published_block;
   logic          [      Bands-1:0] overrun;
   logic          [      Bands-1:0] time_lost;
-
-  // Outputs for units not built yet: the epoch gatherer takes the latches, the time base and the
-  // measurement port, the lock unit its copy of every dump and the bits port, acquisition its
-  // ring port. The PPS edge reaches the registers through the time status, and stale dumps are
-  // only counted.
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [      Bands-1:0] fe_valid;
+  fe_sample_t    [      Bands-1:0] fe_sample;
+  ring_rd_req_t  [      Bands-1:0] acq_ring_req;
+  ring_rd_rsp_t  [      Bands-1:0] acq_ring_rsp;
+  logic          [      Bands-1:0] acq_hold_valid;
+  block_num_t    [      Bands-1:0] acq_hold_block;
   logic          [      Lanes-1:0] latch_valid;
+  logic          [      Lanes-1:0] latch_ready;
   epoch_latch_t  [      Lanes-1:0] latch;
-  ring_rd_rsp_t  [      Bands-1:0] acq_rsp;
   dump_t                           merged_lock;
   logic                            merged_lock_valid;
-  channel_t                        loop_stale_channel;
-  time_t                           time_now;
-  logic                            pps_edge;
+  logic                            lock_ready;
   logic          [RecordPorts-1:0] rec_ready;
+
+  // The PPS edge reaches the registers through the time status, and stale dumps are only
+  // counted by channel-blind registers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  channel_t                        loop_stale_channel;
+  logic                            pps_edge;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // shared
   loop_update_t                    update;
   logic                            update_any;
   epoch_sched_t                    epoch_sched;
+  epoch_status_t                   epoch_status;
+  time_t                           time_now;
 
   // ==========================================================================
   // BANDS
@@ -156,10 +163,12 @@ module nen_top
         .published_block_o   (published_block[b]),
         .overrun_o           (overrun[b]),
         .time_lost_o         (time_lost[b]),
-        .acq_req_i           ('0),
-        .acq_rsp_o           (acq_rsp[b]),
-        .hold_valid_i        (1'b0),
-        .hold_block_i        ('0),
+        .fe_valid_o          (fe_valid[b]),
+        .fe_sample_o         (fe_sample[b]),
+        .acq_req_i           (acq_ring_req[b]),
+        .acq_rsp_o           (acq_ring_rsp[b]),
+        .hold_valid_i        (acq_hold_valid[b]),
+        .hold_block_i        (acq_hold_block[b]),
         .cmd_valid_i         (lane_cmd_valid[First+:LanesPerBand]),
         .cmd_ready_o         (lane_cmd_ready[First+:LanesPerBand]),
         .cmd_i               (lane_cmd[First+:LanesPerBand]),
@@ -195,7 +204,6 @@ module nen_top
   // ==========================================================================
   // REGISTER SLICES BETWEEN THE LANES AND THE SHARED UNITS
   // ==========================================================================
-  // The epoch gatherer is not built, so every latch is taken at once.
   nen_lane_crossing #(
       .CFG(CFG)
   ) u_crossing (
@@ -240,7 +248,7 @@ module nen_top
       .epoch_ready_o(epoch_ready),
       .epoch_i(epoch),
       .latch_valid_o(latch_valid),
-      .latch_ready_i({Lanes{1'b1}}),
+      .latch_ready_i(latch_ready),
       .latch_o(latch),
       .dump_valid_o(dump_valid),
       .dump_ready_i(dump_ready),
@@ -254,10 +262,6 @@ module nen_top
   // ==========================================================================
   // CODE RAM
   // ==========================================================================
-  // Acquisition is not built, so its port stays idle.
-  assign code_req_valid[CodePortAcq] = 1'b0;
-  assign code_req[CodePortAcq] = '0;
-
   nen_code_ram #(
       .CFG(CFG)
   ) u_code_ram (
@@ -285,7 +289,6 @@ module nen_top
   loop_coef_write_t loop_coef;
   logic             loop_stale;
 
-  // The lock unit is not built, so its copy of every dump is taken at once.
   nen_dump_merge #(
       .CFG(CFG)
   ) u_merge (
@@ -299,7 +302,7 @@ module nen_top
       .loop_ready_i(loop_ready),
       .lock_dump_o (merged_lock),
       .lock_valid_o(merged_lock_valid),
-      .lock_ready_i(1'b1),
+      .lock_ready_i(lock_ready),
       .dma_dump_o  (merged_dma),
       .dma_valid_o (merged_dma_valid)
   );
@@ -356,11 +359,19 @@ module nen_top
   );
 
   // Every lane takes each epoch once, and the schedule moves on when all of them have it.
+  // Lanes of a band that the gatherer reports absent are neither offered the epoch nor waited
+  // for. After a band reset such a lane can hold an old epoch whose sample its band will not
+  // reach, and waiting for it would stop the epochs of both bands.
   logic [Lanes-1:0] epoch_taken_q;
   logic [Lanes-1:0] epoch_taken;
+  logic [Lanes-1:0] epoch_skip;
 
-  assign epoch_valid   = epoch_sched.valid ? ~epoch_taken_q : '0;
-  assign epoch_taken   = epoch_taken_q | (epoch_valid & epoch_ready);
+  for (genvar l = 0; l < Lanes; l++) begin : g_epoch_skip
+    assign epoch_skip[l] = epoch_status.band_absent[l/LanesPerBand];
+  end
+
+  assign epoch_valid   = epoch_sched.valid ? ~(epoch_taken_q | epoch_skip) : '0;
+  assign epoch_taken   = epoch_taken_q | epoch_skip | (epoch_valid & epoch_ready);
   assign epoch_advance = epoch_sched.valid && (&epoch_taken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,33 +385,81 @@ module nen_top
   end
 
   // ==========================================================================
+  // EPOCH SAMPLE ENTRY AND EPOCH GATHERER
+  // ==========================================================================
+  ring_cfg_t                   ring_cfg        [Rings];
+  ring_status_t                ring_status     [Rings];
+  epoch_entry_t [   Bands-1:0] epoch_entry;
+  epoch_skew_t                 epoch_skew;
+  logic         [Channels-1:0] locked;
+  logic                        epoch_rec_valid;
+  record_t                     epoch_rec;
+
+  nen_time_entry u_time_entry (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .time_i        (time_now),
+      .load_i        (time_commit.epoch),
+      .epoch_i       (epoch_sched),
+      .period_i      (time_cfg.epoch_period),
+      .sample_valid_i(fe_valid),
+      .sample_i      (fe_sample),
+      .entry_o       (epoch_entry),
+      .skew_o        (epoch_skew)
+  );
+
+  nen_epoch #(
+      .CFG(CFG)
+  ) u_epoch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .latch_valid_i (latch_valid),
+      .latch_ready_o (latch_ready),
+      .latch_i       (latch),
+      .epoch_i       (epoch_sched),
+      .entry_i       (epoch_entry),
+      .skew_i        (epoch_skew),
+      .epoch_commit_i(time_commit.epoch),
+      .time_lost_i   (time_lost),
+      .locked_i      (locked),
+      .ring_cfg_i    (ring_cfg[int'(RingMeasurement)]),
+      .ring_status_i (ring_status[int'(RingMeasurement)]),
+      .rec_valid_o   (epoch_rec_valid),
+      .rec_ready_i   (rec_ready[0]),
+      .rec_o         (epoch_rec),
+      .status_o      (epoch_status)
+  );
+
+  // ==========================================================================
   // RECORDS AND COMMAND QUEUE
   // ==========================================================================
-  logic         [RecordPorts-1:0] rec_valid;
-  record_t                        rec                [RecordPorts];
-  ring_cfg_t                      ring_cfg           [      Rings];
-  ring_status_t                   ring_status        [      Rings];
-  logic                           cmd_push;
-  nco_cmd_t                       cmd_push_data;
-  logic                           cmd_push_done;
-  logic                           cmd_push_ok;
-  logic                           cmd_status_valid;
-  cmd_status_t                    cmd_status;
-  logic                           cmd_status_pop;
-  cmd_level_t                     cmd_level;
-  logic                           cmd_status_event;
-  logic                           cmd_reject_event;
-  logic                           chan_event_valid;
-  channel_t                       chan_event_channel;
+  logic        [RecordPorts-1:0] rec_valid;
+  record_t                       rec                [RecordPorts];
+  logic                          cmd_push;
+  nco_cmd_t                      cmd_push_data;
+  logic                          cmd_push_done;
+  logic                          cmd_push_ok;
+  logic                          cmd_status_valid;
+  cmd_status_t                   cmd_status;
+  logic                          cmd_status_pop;
+  cmd_level_t                    cmd_level;
+  logic                          cmd_status_event;
+  logic                          cmd_reject_event;
+  logic                          chan_event_valid;
+  channel_t                      chan_event_channel;
 
-  // Ports in order: measurement, event, acquisition, bits. The epoch gatherer, acquisition and
-  // lock units are not built, so only events reach the measurement ring besides the dumps.
-  assign rec_valid = {1'b0, 1'b0, time_rec_valid, 1'b0};
+  logic                          acq_rec_valid;
+  record_t                       acq_rec;
+  logic                          lock_rec_valid;
+  record_t                       lock_rec;
+
+  // ports in order: measurement, event, acquisition, bits
+  assign rec_valid = {lock_rec_valid, acq_rec_valid, time_rec_valid, epoch_rec_valid};
   assign time_rec_ready = rec_ready[1];
-  assign rec[0] = '0;
+  assign rec[0] = epoch_rec;
   assign rec[1] = time_rec;
-  assign rec[2] = '0;
-  assign rec[3] = '0;
+  assign rec[2] = acq_rec;
+  assign rec[3] = lock_rec;
 
   nen_dma #(
       .CFG      (CFG),
@@ -524,21 +583,79 @@ module nen_top
       .code_ram_rsp_i      (code_rsp[CodePortHost])
   );
 
-  // Acquisition and the tracking block (lock detection and epoch gatherer status) are not built,
-  // so their windows answer SLVERR and their interrupt lines stay low.
-  for (genvar k = 2; k < RegBlocks; k++) begin : g_absent_block
-    nen_axil_error #(
-        .axil_req_t(axil_req_t),
-        .axil_rsp_t(axil_rsp_t)
-    ) u_error (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .axil_req_i(block_req[k]),
-        .axil_rsp_o(block_rsp[k])
-    );
-  end
+  // ==========================================================================
+  // ACQUISITION
+  // ==========================================================================
+  logic          acq_code_valid;
+  logic          acq_code_ready;
+  code_ram_req_t acq_code_req;
+  code_ram_rsp_t acq_code_rsp;
 
-  assign irq_o[5:4] = '0;
+  nen_acq #(
+      .CFG       (CFG),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_acq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .axil_req_i       (block_req[2]),
+      .axil_rsp_o       (block_rsp[2]),
+      .irq_o            (irq_o[4]),
+      .ring_req_o       (acq_ring_req),
+      .ring_rsp_i       (acq_ring_rsp),
+      .hold_valid_o     (acq_hold_valid),
+      .hold_block_o     (acq_hold_block),
+      .published_valid_i(published_valid),
+      .published_block_i(published_block),
+      .band_reset_i     (time_lost),
+      .code_req_valid_o (acq_code_valid),
+      .code_req_ready_i (acq_code_ready),
+      .code_req_o       (acq_code_req),
+      .code_rsp_i       (acq_code_rsp),
+      .rec_valid_o      (acq_rec_valid),
+      .rec_ready_i      (rec_ready[2]),
+      .rec_o            (acq_rec)
+  );
+
+  // The acquisition replica sits apart from the code RAM like a lane, so its port is sliced too.
+  nen_slice_grant #(
+      .req_t(code_ram_req_t),
+      .rsp_t(code_ram_rsp_t)
+  ) u_acq_code_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (acq_code_valid),
+      .in_ready_o (acq_code_ready),
+      .in_req_i   (acq_code_req),
+      .in_rsp_o   (acq_code_rsp),
+      .out_valid_o(code_req_valid[CodePortAcq]),
+      .out_ready_i(code_req_ready[CodePortAcq]),
+      .out_req_o  (code_req[CodePortAcq]),
+      .out_rsp_i  (code_rsp[CodePortAcq])
+  );
+
+  // ==========================================================================
+  // LOCK DETECTION
+  // ==========================================================================
+  nen_lock #(
+      .CFG       (CFG),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_lock (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dump_valid_i  (merged_lock_valid),
+      .dump_ready_o  (lock_ready),
+      .dump_i        (merged_lock),
+      .rec_valid_o   (lock_rec_valid),
+      .rec_ready_i   (rec_ready[3]),
+      .rec_o         (lock_rec),
+      .axil_req_i    (block_req[3]),
+      .axil_rsp_o    (block_rsp[3]),
+      .epoch_status_i(epoch_status),
+      .locked_o      (locked),
+      .irq_o         (irq_o[5])
+  );
 
   // ==========================================================================
   // ASSERTIONS
@@ -551,7 +668,8 @@ module nen_top
   for (genvar g = 0; g < Lanes; g++) begin : g_sva
     EpochHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        epoch_valid[g] && !epoch_ready[g] && !epoch_advance |=> epoch_valid[g] || !epoch_sched.valid);
+        epoch_valid[g] && !epoch_ready[g] && !epoch_advance |=>
+        epoch_valid[g] || !epoch_sched.valid || epoch_skip[g]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

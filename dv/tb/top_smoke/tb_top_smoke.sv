@@ -24,6 +24,8 @@ module tb_top_smoke;
   // REGISTER MAP
   // ==========================================================================
   localparam logic [31:0] ChanBlock = 32'h0001_0000;
+  localparam logic [31:0] AcqBlock = 32'h0002_0000;
+  localparam logic [31:0] TrackBlock = 32'h0003_0000;
   localparam logic [31:0] BandPage = 32'h100;
 
   localparam logic [31:0] RegFeDc = 32'h00;
@@ -234,7 +236,8 @@ module tb_top_smoke;
     if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
   endfunction
 
-  // Acquisition and tracking are not built, so their interrupt lines must stay low.
+  // The acquisition and tracking interrupt enables keep their reset value, so lines 4 and 5 must
+  // stay low.
   always @(posedge clk) begin
     if (rst_n && irq[5:4] != 2'b00) $fatal(1, "[cycle %0d] interrupt line 4 or 5 raised", cycle);
   end
@@ -568,13 +571,44 @@ module tb_top_smoke;
     logic [31:0] data;
     rd(RegId, data);
     check(data == 32'h4E454E41, $sformatf("ID reads %h", data));
-    // the acquisition and tracking windows, and an address beyond every window
-    rd(32'h0002_0000, data, RespSlverr);
-    check(data == 0, $sformatf("acquisition window reads %h with its error", data));
-    wr(32'h0002_0040, 32'h1, RespSlverr);
-    wr(32'h0003_FFFC, 32'hFFFF_FFFF, RespSlverr);
-    rd(32'h0003_0010, data, RespSlverr);
-    check(data == 0, $sformatf("tracking window reads %h with its error", data));
+    // acquisition window: idle status, a staging register, refused accesses
+    rd(AcqBlock + 32'h044, data);
+    check(data == 0, $sformatf("acquisition status reads %h after reset", data));
+    rd(AcqBlock + 32'h048, data);
+    check(data == 0, $sformatf("acquisition jobs done reads %h after reset", data));
+    wr(AcqBlock + 32'h01C, 32'hA5C3_0F1E);
+    rd(AcqBlock + 32'h01C, data);
+    check(data == 32'hA5C3_0F1E, $sformatf("acquisition Doppler step reads %h", data));
+    wr(AcqBlock + 32'h01C, 32'h0);
+    rd(AcqBlock + 32'h020, data);
+    check(data == 0, $sformatf("acquisition search settings read %h after reset", data));
+    rd(AcqBlock + 32'h040, data, RespSlverr);
+    check(data == 0, $sformatf("acquisition push reads %h with its error", data));
+    wr(AcqBlock + 32'h044, 32'h1, RespSlverr);
+    rd(AcqBlock + 32'h058, data, RespSlverr);
+    check(data == 0, $sformatf("unmapped acquisition offset reads %h", data));
+    // a push of the reset staging (no bins, no points) is illegal and leaves the queue empty
+    wr(AcqBlock + 32'h040, 32'h0, RespSlverr);
+    rd(AcqBlock + 32'h044, data);
+    check(data == 0, $sformatf("acquisition status reads %h after a refused push", data));
+    // tracking window: identification, settings, epoch status, refused accesses
+    rd(TrackBlock + 32'h000, data);
+    check(data == 32'h4E4C_434B, $sformatf("tracking ID reads %h", data));
+    rd(TrackBlock + 32'h080, data);
+    check(data == 32'h4000_1A00, $sformatf("lock threshold reads %h after reset", data));
+    rd(TrackBlock + 32'h200 + 4 * 5, data);
+    check(data == 32'h0000_0C14, $sformatf("channel 5 lock settings read %h after reset", data));
+    rd(TrackBlock + 32'h090, data);
+    check(data == 0, $sformatf("%0d epoch sets completed with no schedule", data));
+    rd(TrackBlock + 32'h098, data);
+    check(data == 0, $sformatf("epoch band status %h without a band reset", data));
+    wr(TrackBlock + 32'h000, 32'h1, RespSlverr);
+    wr(TrackBlock + 32'h200 + 4 * 5, 32'd21, RespSlverr);
+    rd(TrackBlock + 32'h200 + 4 * 5, data);
+    check(data == 32'h0000_0C14, $sformatf("refused bit period changed channel 5 to %h", data));
+    rd(32'h0003_FFFC, data, RespSlverr);
+    check(data == 0, $sformatf("unmapped tracking offset reads %h", data));
+    // beyond every window
     rd(32'h0004_0000, data, RespSlverr);
     wr(32'h8000_0000, 32'h1, RespSlverr);
     rd(ChanBlock + 32'h0300, data, RespSlverr);
@@ -873,6 +907,7 @@ module tb_top_smoke;
     longint published[Bands];
     longint stop_block;
     logic [31:0] stale;
+    int newest[int];  // newest generation of each channel
 
     // an edge at time zero, so every asynchronous reset takes effect before the first clock
     #1ps rst_n = 1'b0;
@@ -1070,6 +1105,19 @@ module tb_top_smoke;
               (published[chans[k].band] - 4) * 512 : chans[k].limit);
       check(chans[k].hw.size() >= chans[k].min_dumps, $sformatf(
             "channel %0d: only %0d dumps", chans[k].channel, chans[k].hw.size()));
+    end
+
+    // The lock unit sees every dump through the merge, so it follows the newest track of each
+    // channel.
+    foreach (chans[k]) begin
+      if (!newest.exists(chans[k].channel) || newest[chans[k].channel] < chans[k].generation) begin
+        newest[chans[k].channel] = chans[k].generation;
+      end
+    end
+    foreach (newest[c]) begin
+      rd(TrackBlock + 32'h600 + 4 * c, data);
+      check(data[23:16] == 8'(newest[c]), $sformatf(
+            "lock status of channel %0d reads %h, generation %0d expected", c, data, newest[c]));
     end
 
     check(model_outcomes == 1, $sformatf(
