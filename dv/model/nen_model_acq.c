@@ -209,3 +209,343 @@ int nen_acq_fft_stream(int inverse, int log2_points, const nen_acq_cpx_t *in, ne
   free(tmp);
   return wraps;
 }
+
+/* ========================================================================== */
+/* JOBS                                                                        */
+/* ========================================================================== */
+
+unsigned nen_acq_job_points(const nen_acq_job_t *job) {
+  return job->coherent * job->noncoherent * (1u << job->log2_points);
+}
+
+int nen_acq_job_legal(const nen_acq_job_t *job, unsigned snapshot_points) {
+  if (job->band > 1 || job->capture > NEN_ACQ_REUSE) return 0;
+  if (job->resample_step < (1u << 16) || job->requant_shift > 15) return 0;
+  if (job->log2_points < NEN_ACQ_MIN_LOG2 || job->log2_points > NEN_ACQ_MAX_LOG2) return 0;
+  if (job->half > 1) return 0;
+  if (job->coherent < 1 || job->coherent > 32 || job->noncoherent < 1 || job->noncoherent > 32) return 0;
+  if (job->code.length == 0 || job->start_chip >= job->code.length) return 0;
+  if (job->code_step == 0) return 0;
+  if (job->bins < 1 || job->bins > NEN_ACQ_MAX_BINS) return 0;
+  if ((uint64_t)job->coherent * job->noncoherent * (1u << job->log2_points) > snapshot_points) return 0;
+  return 1;
+}
+
+/* ========================================================================== */
+/* CAPTURE                                                                     */
+/* ========================================================================== */
+
+static int sample_i(uint8_t s) { return (int)((int8_t)(uint8_t)(s << 4) >> 4); }
+static int sample_q(uint8_t s) { return (int)((int8_t)s >> 4); }
+static uint8_t pack(int i, int q) { return (uint8_t)(((q & 0xf) << 4) | (i & 0xf)); }
+
+static int requant(int64_t v, unsigned shift) {
+  int64_t r = (v + (shift > 0 ? (1ll << (shift - 1)) : 0)) >> shift;
+  return (int)(r > 7 ? 7 : (r < -8 ? -8 : r));
+}
+
+long nen_acq_capture(const nen_acq_job_t *job, const uint8_t *samples, long count, uint8_t *points) {
+  unsigned total = nen_acq_job_points(job), made = 0;
+  uint32_t phase = 0, resample = 0;
+  int64_t sum_i = 0, sum_q = 0;
+  for (long s = 0; s < count; s++) {
+    int mi, mq;
+    nen_acq_rotate(sample_i(samples[s]), sample_q(samples[s]), phase, &mi, &mq);
+    phase += (uint32_t)job->mix_step;
+    sum_i += mi;
+    sum_q += mq;
+    uint64_t next = (uint64_t)resample + job->resample_step;
+    resample = (uint32_t)next;
+    if (next >> 32) {
+      points[made++] = pack(requant(sum_i, job->requant_shift), requant(sum_q, job->requant_shift));
+      sum_i = sum_q = 0;
+      if (made == total) return s + 1;
+    }
+  }
+  return -1;
+}
+
+/* ========================================================================== */
+/* REPLICA                                                                     */
+/* ========================================================================== */
+
+static unsigned parity14(unsigned x) {
+  unsigned p = 0;
+  for (; x; x &= x - 1) p ^= 1u;
+  return p;
+}
+
+typedef struct {
+  const nen_code_cfg_t *cfg;
+  const uint64_t *ram;
+  unsigned g1, g2, count1, count2, chip;
+} replica_gen_t;
+
+static void gen_reload(replica_gen_t *g) {
+  g->g1 = g->cfg->g1_init & 0x3fffu;
+  g->g2 = g->cfg->g2_init & 0x3fffu;
+  g->count1 = g->count2 = 0;
+  g->chip = 0;
+}
+
+static int gen_chip(const replica_gen_t *g) {
+  if (g->cfg->source == NEN_CODE_MEMORY) {
+    uint64_t word = g->ram[(g->cfg->memory_base + g->chip / 64) % NEN_CODE_RAM_WORDS];
+    return (int)((word >> (g->chip % 64)) & 1u);
+  }
+  return (int)(parity14(g->g1 & g->cfg->g1_output) ^ parity14(g->g2 & g->cfg->g2_output));
+}
+
+static void gen_step(replica_gen_t *g) {
+  const nen_code_cfg_t *c = g->cfg;
+  if (c->source == NEN_CODE_LFSR) {
+    unsigned f1 = parity14(g->g1 & c->g1_feedback), f2 = parity14(g->g2 & c->g2_feedback);
+    g->g1 = ((g->g1 << 1) | f1) & 0x3fffu;
+    g->g2 = ((g->g2 << 1) | f2) & 0x3fffu;
+    g->count1++;
+    g->count2++;
+    if (c->g1_restart && g->count1 == c->g1_restart) {
+      g->g1 = c->g1_init & 0x3fffu;
+      g->count1 = 0;
+    }
+    if (c->g2_restart && g->count2 == c->g2_restart) {
+      g->g2 = c->g2_init & 0x3fffu;
+      g->count2 = 0;
+    }
+  }
+  if (g->chip + 1u == c->length) gen_reload(g);
+  else g->chip++;
+}
+
+int nen_acq_replica(const nen_acq_job_t *job, const uint64_t *code_ram, int8_t *replica) {
+  static const uint64_t no_ram[NEN_CODE_RAM_WORDS] = {0};
+  if (job->code.length == 0 || job->log2_points > NEN_ACQ_MAX_LOG2) return -1;
+  replica_gen_t g = {&job->code, code_ram ? code_ram : no_ram, 0, 0, 0, 0, 0};
+  gen_reload(&g);
+  for (unsigned k = 0; k < job->start_chip; k++) gen_step(&g);
+  unsigned n_points = 1u << job->log2_points;
+  uint32_t phase = 0;
+  for (unsigned p = 0; p < n_points; p++) {
+    replica[p] = (job->half && p >= n_points / 2) ? 0 : (gen_chip(&g) ? -1 : 1);
+    uint64_t next = (uint64_t)phase + job->code_step;
+    phase = (uint32_t)next;
+    if (next >> 32) gen_step(&g);
+  }
+  return 0;
+}
+
+static int32_t sat16(int64_t v) { return (int32_t)(v > 32767 ? 32767 : (v < -32768 ? -32768 : v)); }
+
+int nen_acq_code_spectrum(const nen_acq_job_t *job, const uint64_t *code_ram, nen_acq_cpx_t *spectrum) {
+  unsigned n_points = 1u << job->log2_points;
+  int8_t *replica = (int8_t *)malloc(n_points);
+  nen_acq_cpx_t *c = (nen_acq_cpx_t *)malloc(sizeof(nen_acq_cpx_t) * n_points);
+  if (nen_acq_replica(job, code_ram, replica)) {
+    free(replica);
+    free(c);
+    return -1;
+  }
+  for (unsigned p = 0; p < n_points; p++) {
+    c[p].re = replica[p];
+    c[p].im = 0;
+  }
+  int wraps = nen_acq_dif((int)job->log2_points, c, spectrum);
+  int shift = 15 - (int)job->log2_points;
+  for (unsigned k = 0; k < n_points; k++) {
+    spectrum[k].re = sat16((int64_t)spectrum[k].re * (1ll << shift));
+    spectrum[k].im = sat16((int64_t)spectrum[k].im * (1ll << shift));
+  }
+  free(replica);
+  free(c);
+  return wraps;
+}
+
+/* ========================================================================== */
+/* SEARCH                                                                      */
+/* ========================================================================== */
+
+static int64_t wrap_signed(int64_t v, int width, long *wraps) {
+  int64_t half = 1ll << (width - 1);
+  if (v >= -half && v < half) return v;
+  (*wraps)++;
+  int64_t m = v & ((half << 1) - 1);
+  return m >= half ? m - (half << 1) : m;
+}
+
+static unsigned lag_distance(unsigned a, unsigned b, unsigned n_points, unsigned half) {
+  unsigned d = a > b ? a - b : b - a;
+  if (!half && n_points - d < d) d = n_points - d;
+  return d;
+}
+
+void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_result_t *r) {
+  unsigned n_points = 1u << job->log2_points;
+  unsigned lags = job->half ? n_points / 2 : n_points;
+  unsigned log2_lags = job->half ? job->log2_points - 1 : job->log2_points;
+  r->noise = 0;
+  for (unsigned b = 0; b < job->bins; b++) {
+    const uint64_t *a = table + (size_t)b * n_points;
+    r->peak[b] = a[0];
+    r->phase[b] = 0;
+    for (unsigned n = 0; n < lags; n++) {
+      r->noise += a[n];
+      if (a[n] > r->peak[b]) {
+        r->peak[b] = a[n];
+        r->phase[b] = n;
+      }
+    }
+  }
+  r->best = r->peak[0];
+  r->best_bin = 0;
+  for (unsigned b = 1; b < job->bins; b++)
+    if (r->peak[b] > r->best) {
+      r->best = r->peak[b];
+      r->best_bin = b;
+    }
+  r->best_phase = r->phase[r->best_bin];
+  r->second_valid = 0;
+  r->second = 0;
+  r->second_bin = r->second_phase = 0;
+  for (unsigned b = 0; b < job->bins; b++) {
+    if (lag_distance(r->phase[b], r->best_phase, n_points, job->half) <= 2) continue;
+    if (!r->second_valid || r->peak[b] > r->second) {
+      r->second = r->peak[b];
+      r->second_bin = b;
+      r->second_phase = r->phase[b];
+      r->second_valid = 1;
+    }
+  }
+  unsigned __int128 lhs = (unsigned __int128)r->best * job->bins;
+  lhs <<= log2_lags + 8;
+  unsigned __int128 rhs = (unsigned __int128)job->threshold * r->noise;
+  r->detected = lhs > rhs;
+}
+
+int nen_acq_search(const nen_acq_job_t *job, const uint8_t *points, const uint64_t *code_ram,
+                   nen_acq_result_t *r, uint64_t *table) {
+  if (!nen_acq_job_legal(job, NEN_ACQ_SNAPSHOT_POINTS)) return -1;
+  unsigned n_points = 1u << job->log2_points;
+  int log2n = (int)job->log2_points;
+  size_t table_size = (size_t)job->bins * n_points;
+  uint64_t *own_table = table ? table : (uint64_t *)malloc(sizeof(uint64_t) * table_size);
+  nen_acq_cpx_t *spectrum = (nen_acq_cpx_t *)malloc(sizeof(nen_acq_cpx_t) * n_points * 4);
+  nen_acq_cpx_t *w = spectrum + n_points, *big_w = w + n_points, *y = big_w + n_points;
+  int64_t *coherent = (int64_t *)malloc(sizeof(int64_t) * n_points * 2);
+  memset(r, 0, sizeof(*r));
+  r->fft_wraps = nen_acq_code_spectrum(job, code_ram, spectrum);
+
+  for (unsigned b = 0; b < job->bins; b++) {
+    uint32_t freq = job->doppler_start + b * job->doppler_step;
+    uint64_t *power = own_table + (size_t)b * n_points;
+    memset(power, 0, sizeof(uint64_t) * n_points);
+    for (unsigned g = 0; g < job->noncoherent; g++) {
+      memset(coherent, 0, sizeof(int64_t) * n_points * 2);
+      for (unsigned jj = 0; jj < job->coherent; jj++) {
+        unsigned block = g * job->coherent + jj;
+        for (unsigned n = 0; n < n_points; n++) {
+          uint32_t t = block * n_points + n;
+          nen_acq_rotate(sample_i(points[t]), sample_q(points[t]), t * freq, &w[n].re, &w[n].im);
+        }
+        r->fft_wraps += nen_acq_dif(log2n, w, big_w);
+        for (unsigned k = 0; k < n_points; k++) {
+          int64_t wr = big_w[k].re, wi = big_w[k].im, cr = spectrum[k].re, ci = spectrum[k].im;
+          big_w[k].re = (int32_t)((wr * cr + wi * ci + 65536) >> 17);
+          big_w[k].im = (int32_t)((wi * cr - wr * ci + 65536) >> 17);
+        }
+        r->fft_wraps += nen_acq_idit(log2n, big_w, y);
+        for (unsigned n = 0; n < n_points; n++) {
+          coherent[2 * n] = wrap_signed(coherent[2 * n] + y[n].re, 20, &r->coherent_wraps);
+          coherent[2 * n + 1] = wrap_signed(coherent[2 * n + 1] + y[n].im, 20, &r->coherent_wraps);
+        }
+      }
+      for (unsigned n = 0; n < n_points; n++) {
+        uint64_t sum = power[n] + (uint64_t)(coherent[2 * n] * coherent[2 * n]) +
+                       (uint64_t)(coherent[2 * n + 1] * coherent[2 * n + 1]);
+        if (sum >> 38) {
+          r->power_wraps++;
+          sum &= (1ull << 38) - 1;
+        }
+        power[n] = sum;
+      }
+    }
+  }
+
+  nen_acq_decide(job, own_table, r);
+  if (!table) free(own_table);
+  free(spectrum);
+  free(coherent);
+  return 0;
+}
+
+/* ========================================================================== */
+/* RECORDS                                                                     */
+/* ========================================================================== */
+
+static void put(uint64_t *word, unsigned low, unsigned width, uint64_t value) {
+  uint64_t mask = width == 64 ? ~0ull : ((1ull << width) - 1);
+  *word |= (value & mask) << low;
+}
+
+static void header(const nen_acq_job_t *job, const nen_acq_outcome_t *o, unsigned kind, nen_acq_record_t *rec) {
+  memset(rec, 0, sizeof(*rec));
+  uint64_t *w = &rec->word[0][0];
+  unsigned valid = !(o->gap || o->overflow || o->overrun || o->blanked);
+  put(w, 0, 8, kind);
+  put(w, 8, 8, job->tag);
+  put(w, 32, 1, valid);
+  put(w, 33, 1, o->gap);
+  put(w, 34, 1, o->overflow);
+  put(w, 35, 1, o->overrun);
+  put(w, 36, 1, o->blanked);
+  put(w, 39, 1, o->band);
+  put(w, 40, 8, o->band_gen);
+  rec->word[0][1] = o->index;
+}
+
+int nen_acq_records(const nen_acq_job_t *job, const nen_acq_outcome_t *o, const nen_acq_result_t *r,
+                    nen_acq_record_t *records) {
+  int count = 0;
+  if (o->status == NEN_ACQ_DONE && r) {
+    for (unsigned first = 0; first < job->bins; first += NEN_ACQ_BINS_PER_RECORD) {
+      nen_acq_record_t *rec = &records[count++];
+      header(job, o, 0x06, rec);
+      put(&rec->word[0][0], 48, 16, first);
+      for (unsigned e = 0; e < NEN_ACQ_BINS_PER_RECORD && first + e < job->bins; e++) {
+        unsigned b = first + e;
+        uint64_t *entry = &rec->word[1 + e / 2][e % 2];
+        put(entry, 0, 38, r->peak[b]);
+        put(entry, 38, 13, r->phase[b]);
+        put(entry, 51, 7, b);
+        put(entry, 63, 1, 1);
+      }
+    }
+  }
+
+  nen_acq_record_t *rec = &records[count++];
+  header(job, o, 0x05, rec);
+  uint64_t *w0 = &rec->word[0][0];
+  put(w0, 48, 3, o->status);
+  put(w0, 53, 1, job->half);
+  put(w0, 54, 1, o->captured);
+  put(w0, 56, 4, job->log2_points);
+  if (o->status == NEN_ACQ_DONE && r) {
+    put(w0, 51, 1, r->detected);
+    put(w0, 52, 1, r->second_valid);
+    put(&rec->word[1][0], 0, 38, r->best);
+    put(&rec->word[1][0], 38, 13, r->best_phase);
+    put(&rec->word[1][0], 51, 7, r->best_bin);
+    put(&rec->word[1][1], 0, 38, r->second);
+    put(&rec->word[1][1], 38, 13, r->second_phase);
+    put(&rec->word[1][1], 51, 7, r->second_bin);
+    rec->word[2][0] = r->noise;
+  }
+  put(&rec->word[2][1], 0, 32, o->search_cycles);
+  put(&rec->word[2][1], 32, 32, o->points);
+  put(&rec->word[3][0], 0, 32, job->doppler_start);
+  put(&rec->word[3][0], 32, 32, job->doppler_step);
+  put(&rec->word[3][1], 0, 7, job->bins);
+  put(&rec->word[3][1], 8, 8, job->coherent);
+  put(&rec->word[3][1], 16, 8, job->noncoherent);
+  put(&rec->word[3][1], 24, 16, job->threshold);
+  return count;
+}

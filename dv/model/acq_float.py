@@ -1,0 +1,121 @@
+import numpy as np
+
+CODE_RAM_WORDS = 4096
+
+
+def parity(x):
+    return bin(x).count("1") & 1
+
+
+def chip_sequence(code, start, count, code_ram=None):
+    """Chips start .. start + count - 1 of the primary sequence, counted from a period start."""
+    length = code["length"]
+    if code.get("source", 0) == 1:
+        ram = code_ram if code_ram is not None else [0] * CODE_RAM_WORDS
+        chips = np.empty(count, dtype=np.uint8)
+        for k in range(count):
+            c = (start + k) % length
+            word = ram[(code["memory_base"] + c // 64) % CODE_RAM_WORDS]
+            chips[k] = (word >> (c % 64)) & 1
+        return chips
+
+    mask = 0x3FFF
+    g1, g2 = code["g1_init"] & mask, code["g2_init"] & mask
+    n1 = n2 = 0
+    chip = 0
+    out = np.empty(count, dtype=np.uint8)
+    for k in range(start + count):
+        if k >= start:
+            out[k - start] = parity(g1 & code["g1_output"]) ^ parity(g2 & code["g2_output"])
+        g1 = ((g1 << 1) | parity(g1 & code["g1_feedback"])) & mask
+        g2 = ((g2 << 1) | parity(g2 & code["g2_feedback"])) & mask
+        n1 += 1
+        n2 += 1
+        if code.get("g1_restart", 0) and n1 == code["g1_restart"]:
+            g1, n1 = code["g1_init"] & mask, 0
+        if code.get("g2_restart", 0) and n2 == code["g2_restart"]:
+            g2, n2 = code["g2_init"] & mask, 0
+        if chip == length - 1:
+            g1, g2, n1, n2, chip = code["g1_init"] & mask, code["g2_init"] & mask, 0, 0, 0
+        else:
+            chip += 1
+    return out
+
+
+def replica(job, code_ram=None):
+    """+1, -1 or 0 per point, the chip at start_chip + floor(p * code_step / 2^32)."""
+    n_points = 1 << job["log2_points"]
+    steps = (np.arange(n_points, dtype=np.uint64) * np.uint64(job["code_step"])) >> np.uint64(32)
+    chips = chip_sequence(job["code"], job["start_chip"], int(steps[-1]) + 1, code_ram)
+    c = 1.0 - 2.0 * chips[steps.astype(np.int64)].astype(np.float64)
+    if job["half"]:
+        c[n_points // 2:] = 0.0
+    return c
+
+
+def unpack(points):
+    """Snapshot bytes {q[3:0], i[3:0]} to complex values."""
+    p = np.asarray(points, dtype=np.uint8)
+    i = ((p & 0xF).astype(np.int16) ^ 8) - 8
+    q = ((p >> 4).astype(np.int16) ^ 8) - 8
+    return i.astype(np.float64) + 1j * q.astype(np.float64)
+
+
+def search(job, points, code_ram=None):
+    """Tables A_b[n] and the decision, as double-precision values."""
+    n_points = 1 << job["log2_points"]
+    lags = n_points // 2 if job["half"] else n_points
+    ncoh, nnc, bins = job["coherent"], job["noncoherent"], job["bins"]
+    total = ncoh * nnc * n_points
+    x = unpack(points[:total])
+    code_spectrum = np.conj(np.fft.fft(replica(job, code_ram)))
+    t = np.arange(total, dtype=np.uint64)
+
+    table = np.zeros((bins, lags))
+    for b in range(bins):
+        freq = (job["doppler_start"] + b * job["doppler_step"]) % (1 << 32)
+        phase = (t * np.uint64(freq)) & np.uint64(0xFFFFFFFF)
+        w = x * np.exp(-2j * np.pi * phase.astype(np.float64) / 2.0**32)
+        blocks = w.reshape(ncoh * nnc, n_points)
+        y = np.fft.ifft(np.fft.fft(blocks, axis=1) * code_spectrum, axis=1)
+        coherent = y.reshape(nnc, ncoh, n_points).sum(axis=1)
+        table[b] = (np.abs(coherent) ** 2).sum(axis=0)[:lags]
+    return decide(job, table)
+
+
+def lag_distance(a, b, n_points, half):
+    d = abs(a - b)
+    return d if half else min(d, n_points - d)
+
+
+def decide(job, table):
+    n_points = 1 << job["log2_points"]
+    lags = table.shape[1]
+    peak = table.max(axis=1)
+    phase = table.argmax(axis=1)
+    noise = float(table.sum())
+    best_bin = int(np.argmax(peak))
+    best = float(peak[best_bin])
+    best_phase = int(phase[best_bin])
+    second_bin = None
+    for b in range(table.shape[0]):
+        if lag_distance(int(phase[b]), best_phase, n_points, job["half"]) <= 2:
+            continue
+        if second_bin is None or peak[b] > peak[second_bin]:
+            second_bin = b
+    detected = best * table.shape[0] * lags * 256.0 > job["threshold"] * noise
+    return {
+        "table": table,
+        "peak": peak,
+        "phase": phase,
+        "noise": noise,
+        "best": best,
+        "best_bin": best_bin,
+        "best_phase": best_phase,
+        "second_valid": second_bin is not None,
+        "second": float(peak[second_bin]) if second_bin is not None else 0.0,
+        "second_bin": second_bin if second_bin is not None else 0,
+        "second_phase": int(phase[second_bin]) if second_bin is not None else 0,
+        "detected": bool(detected),
+        "ratio": best * table.shape[0] * lags / noise if noise > 0 else float("inf"),
+    }
