@@ -1,0 +1,563 @@
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+
+  function automatic int unsigned rate_step(real hz, real rate);
+    real    v = hz / rate * 4294967296.0;
+    longint s = longint'(v < 0 ? v - 0.5 : v + 0.5);
+    return int'(s);
+  endfunction
+
+  function automatic int unsigned mix_step(real hz);
+    return rate_step(hz, 48.0e6);
+  endfunction
+
+  task automatic read_status(output int queued, output bit running, output int phase, output int tag);
+    logic [31:0] data;
+    reg_read(RegStatus, data);
+    queued  = int'(data[2:0]);
+    running = data[3];
+    phase   = int'(data[5:4]);
+    tag     = int'(data[15:8]);
+  endtask
+
+  task automatic wait_phase(int phase, int queued = -1, longint limit = 4_000_000);
+    int     q;
+    bit     r;
+    int     p;
+    int     t;
+    longint start = cycle;
+    forever begin
+      read_status(q, r, p, t);
+      if (r && p == phase && (queued < 0 || q == queued)) break;
+      if (cycle - start > limit) $fatal(1, "STATUS never showed phase %0d with %0d queued", phase, queued);
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  int unsigned results_since_reset;
+
+  // Counters and the latest result after the outstanding jobs are checked.
+  task automatic check_summary_registers();
+    logic [31:0] data;
+    expect_t     e;
+    reg_read(RegJobsDone, data);
+    check(data == results_since_reset, $sformatf("JOBS_DONE %0d, expected %0d", data, results_since_reset));
+    if (finished.size() == 0) return;
+    e = finished[$];
+    reg_read(RegLastResult, data);
+    check(data[7:0] == e.job.tag[7:0] && int'(data[10:8]) == e.status && data[11] == e.detected,
+          $sformatf("LAST_RESULT %h, expected tag %0d status %0d detected %0d", data, e.job.tag, e.status,
+                    e.detected));
+  endtask
+
+  task automatic finish_jobs(longint limit = 20_000_000);
+    int before = finished.size();
+    wait_results(limit);
+    results_since_reset += finished.size() - before;
+    check_summary_registers();
+  endtask
+
+  // ==========================================================================
+  // REGISTER MAP
+  // ==========================================================================
+
+  task automatic case_registers();
+    logic [15:0] offset[15] = '{RegJobCtrl, RegJobBlockLo, RegJobBlockHi, RegMixStep, RegResampleStep, RegCodeStep,
+                                RegDopplerStart, RegDopplerStep, RegSearch, RegStartChip, RegCodeG1Taps,
+                                RegCodeG1Init, RegCodeG2Taps, RegCodeG2Init, RegCodeLength};
+    logic [31:0] mask[15] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h007F_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                              32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_007F, 32'h0000_FFFF,
+                              32'h3FFF_3FFF, 32'hFFFF_3FFF, 32'h3FFF_3FFF, 32'hFFFF_3FFF, 32'h8FFF_FFFF};
+    $display("case: register map");
+    u_host.read_check(Base | RegStatus, 32'h0, 32'h0000_FF3F);
+    u_host.read_check(Base | RegJobsDone, 32'h0);
+    u_host.read_check(Base | RegIrqStatus, 32'h0, 32'h3);
+    u_host.read_check(Base | RegIrqEnable, 32'h0, 32'h3);
+    u_host.read_check(Base | RegLastResult, 32'h0, 32'hFFF);
+    for (int k = 0; k < 15; k++) begin
+      u_host.read_check(Base | 32'(offset[k]), 32'h0, mask[k]);
+      reg_write(offset[k], 32'hFFFF_FFFF);
+      u_host.read_check(Base | 32'(offset[k]), mask[k], mask[k]);
+      reg_write(offset[k], 32'h5A5A_A5A5 ^ (32'h1111_1111 * k));
+      u_host.read_check(Base | 32'(offset[k]), 32'h5A5A_A5A5 ^ (32'h1111_1111 * k), mask[k]);
+    end
+    for (int k = 0; k < 15; k++) reg_write(offset[k], 32'h0);
+    reg_write(RegIrqEnable, 32'h3);
+    u_host.read_check(Base | RegIrqEnable, 32'h3, 32'h3);
+
+    // SLVERR: read-only writes, write-only reads, unmapped offsets, an illegal push
+    begin
+      logic [31:0] data;
+      reg_read(RegPush, data, RespSlverr);
+      reg_write(RegStatus, 32'h0, RespSlverr);
+      reg_write(RegJobsDone, 32'h0, RespSlverr);
+      reg_write(RegLastResult, 32'h0, RespSlverr);
+      reg_read(16'h03C, data, RespSlverr);
+      reg_write(16'h03C, 32'h1, RespSlverr);
+      reg_read(16'h058, data, RespSlverr);
+      reg_write(16'h058, 32'h1, RespSlverr);
+      reg_read(16'hFFFC, data, RespSlverr);
+      reg_write(16'h0800, 32'h1, RespSlverr);
+      reg_write(RegPush, 32'h1, RespSlverr);  // staged job is all zero, so illegal
+    end
+    u_host.read_check(Base | RegStatus, 32'h0, 32'h0000_FF3F);
+    u_host.read_check(Base | RegJobsDone, 32'h0);
+    check(!irq, "interrupt without a job");
+  endtask
+
+  // ==========================================================================
+  // EVERY FFT SIZE
+  // ==========================================================================
+
+  task automatic case_fft_sizes();
+    acq_job_t j;
+    $display("case: every FFT size, coherent and non-coherent mixes, both bands, reuse");
+    start_band(0, SourceGenerator,
+               "--seed 21 --ca prn=3,cn0=50,dopp=1250,code=100.5 --ca prn=14,cn0=47,dopp=-3000,code=700.25", 4,
+               1024);
+    start_band(1, SourceGenerator, "--seed 22 --if 250000 --ca prn=14,cn0=48,dopp=-2600,code=33.5", 2, 1024);
+    wait_published(0, 5);
+    wait_published(1, 3);
+
+    j = ca_job(1, 3, 10);
+    j.coherent = 2;
+    j.noncoherent = 3;
+    doppler(j, 0.0, 500.0, 5);
+    push_job(j);
+
+    j = ca_job(2, 14, 12);
+    j.band = 1;
+    j.coherent = 3;
+    j.noncoherent = 2;
+    j.mix_step = mix_step(250000.0);
+    doppler(j, -3500.0, 300.0, 4);
+    push_job(j);
+
+    j = ca_job(3, 14, 11);
+    j.band = 1;
+    j.capture = 2;
+    j.noncoherent = 8;
+    j.start_chip = 700;
+    doppler(j, -2000.0, -250.0, 7);
+    push_job(j);
+
+    j = ca_job(4, 3, 13);
+    j.capture = 0;
+    j.block = last_published[0] + 3;
+    j.coherent = 2;
+    j.noncoherent = 2;
+    doppler(j, 1000.0, 250.0, 3);
+    push_job(j);
+
+    finish_jobs();
+    begin
+      logic [31:0] data;
+      reg_read(RegIrqStatus, data);
+      check(data[0] && !data[1], $sformatf("IRQ_STATUS %h after four good jobs", data));
+      check(irq, "job-done interrupt not raised");
+      reg_write(RegIrqStatus, 32'h1);
+      u_host.read_check(Base | RegIrqStatus, 32'h0, 32'h3);
+      @(posedge clk);
+      check(!irq, "interrupt still raised after the clear");
+    end
+  endtask
+
+  // ==========================================================================
+  // TARGET CASE
+  // ==========================================================================
+
+  // One C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums, timed from the pop of the word holding the last
+  // captured sample to the handover of the result record.
+  task automatic case_target();
+    acq_job_t j;
+    expect_t  e;
+    longint   last_index;
+    longint   end_cycle = -1;
+    longint   measured;
+    $display("case: target search");
+    start_band(0, SourceGenerator, "--seed 31 --ca prn=7,cn0=45,dopp=2200,code=321.7", 100, 1024);
+    wait_published(0, 101);
+    j = ca_job(10, 7, 11);
+    j.capture = 0;
+    j.block = last_published[0] + 1;
+    j.noncoherent = 10;
+    doppler(j, -10000.0, 500.0, 41);
+    ready_permille = 1000;
+    pops[0].delete();
+    push_job(j);
+    finish_jobs();
+    ready_permille = 700;
+
+    e = finished[$];
+    last_index = e.start_block * 512 + e.used_samples - 1;
+    foreach (pops[0][k]) begin
+      if (pops[0][k].block == last_index / 512 && pops[0][k].word == int'((last_index % 512) / 32)) begin
+        end_cycle = pops[0][k].cycle;
+        break;
+      end
+    end
+    check(end_cycle >= 0, "the word holding the last captured sample was never popped");
+    measured = e.result_cycle - end_cycle;
+    $display("target search cycles: measured %0d, result record %0d, limit %0d", measured, e.search_cycles,
+             TargetCycles);
+    check(measured <= TargetCycles, "target search over 2,000,000 cycles");
+    check(e.search_cycles <= TargetCycles, "record search cycles over 2,000,000");
+    check(e.search_cycles >= measured - 64 && e.search_cycles <= measured + 64,
+          "record search cycles differ from the measured figure by more than 64");
+    check(e.detected && (e.best_bin == 24 || e.best_bin == 25),
+          $sformatf("model: the 2,200 Hz signal found in bin %0d, detected %0d", e.best_bin, e.detected));
+  endtask
+
+  // ==========================================================================
+  // FULL SCALE
+  // ==========================================================================
+
+  // Points of exactly (7, 7) times the replica, so every block correlates fully at lag 0 in bin 0: the largest
+  // all-coherent job (4 x 8,192 points) and the largest non-coherent one.
+  task automatic case_full_scale();
+    acq_job_t j;
+    longint   base_block;
+    $display("case: full-scale 8,192-point jobs, all coherent and all non-coherent");
+    j = ca_job(20, 9, 13);
+    j.capture = 0;
+    j.code_step = 32'h2000_0000;
+    j.resample_step = 32'h8000_0000;
+    j.requant_shift = 3;
+    j.coherent = 4;
+    j.noncoherent = 1;
+    doppler(j, 0.0, 2000.0, 2);
+    model_job(j);
+    void'(nen_acq_dpi_replica_value(0));
+    for (int p = 0; p < 8192; p++) pattern_value[p] = nen_acq_dpi_replica_value(p) > 0 ? 8'h77 : 8'h99;
+    base_block = 300;
+    pattern_base[0] = (base_block + 1) * 512;
+    pattern_points[0] = 8192;
+    start_band(0, SourcePattern, "", base_block, 1024);
+    wait_published(0, base_block);
+    j.block = base_block + 1;
+    push_job(j);
+
+    j.tag = 21;
+    j.capture = 2;
+    j.coherent = 1;
+    j.noncoherent = 4;
+    push_job(j);
+    finish_jobs();
+    check(finished[$-1].best >= 64'd1 << 36 && finished[$-1].best_phase == 0 && finished[$-1].best_bin == 0,
+          $sformatf("model: all-coherent peak %0d at lag %0d bin %0d", finished[$-1].best,
+                    finished[$-1].best_phase, finished[$-1].best_bin));
+    check(finished[$].best_phase == 0 && finished[$].best_bin == 0, "model: non-coherent full-scale peak");
+  endtask
+
+  // ==========================================================================
+  // WINDOWED L5-LENGTH MEMORY CODE
+  // ==========================================================================
+
+  // A 10,230-chip code at two points per chip searched in five half-block windows of 2,048 chips. At the first
+  // captured sample the signal is at chip 5,000, so only the window from chip 6,144 holds it, at lag 2,288.
+  task automatic case_windowed_l5();
+    acq_job_t  j;
+    string     path;
+    string     args;
+    longint    start_block = 40;
+    real       rate = 20.46e6;
+    real       code;
+    int        base = 200;
+    $display("case: windowed 10,230-chip memory code in half mode");
+    for (int w = 0; w < 160; w++) begin
+      logic [63:0] value = {next_random(), next_random()};
+      u_code.load(base + w, value);
+      nen_acq_dpi_code_ram_write(base + w, longint'(value));
+    end
+    path = nen_acq_dpi_chips_file(base, 10230);
+    check(path != "", "chip table file");
+    code = 5000.0 - 10.23e6 * real'(start_block * 512) / 48.0e6;
+    while (code < 0) code += 10230.0;
+    args = $sformatf("--seed 41 --mem file=%s,chiprate=10.23e6,carrier=1176.45e6,cn0=56,dopp=-800,code=%.6f", path,
+                     code);
+    start_band(1, SourceGenerator, args, start_block - 2, 1024);
+    wait_published(1, start_block - 1);
+    nen_acq_dpi_remove_file(path);
+
+    for (int k = 0; k < 5; k++) begin
+      j = '{default: 0};
+      j.tag = 30 + k;
+      j.band = 1;
+      j.capture = (k == 0) ? 0 : 2;
+      j.block = start_block;
+      j.resample_step = rate_step(rate, 48.0e6);
+      j.requant_shift = 2;
+      j.log2_points = 13;
+      j.half = 1;
+      j.coherent = 1;
+      j.noncoherent = 1;
+      j.source = 1;
+      j.length = 10230;
+      j.memory_base = base;
+      j.start_chip = 2048 * k;
+      j.code_step = 32'h8000_0000;
+      j.doppler_start = rate_step(-1500.0, rate);
+      j.doppler_step = rate_step(500.0, rate);
+      j.bins = 5;
+      j.threshold = 16'd2560;
+      push_job(j);
+    end
+    finish_jobs();
+    for (int k = 0; k < 5; k++) begin
+      expect_t e = finished[finished.size()-5+k];
+      if (k == 3)
+        check(e.detected && e.best_phase >= 2284 && e.best_phase <= 2290,
+              $sformatf("model: window from chip 6,144 found lag %0d, detected %0d", e.best_phase, e.detected));
+      else check(!e.detected, $sformatf("model: empty window from chip %0d detected", 2048 * k));
+    end
+  endtask
+
+  // ==========================================================================
+  // TWO CAPTURES OF ONE BLOCK
+  // ==========================================================================
+
+  task automatic case_late();
+    acq_job_t j;
+    longint   block;
+    $display("case: two captures queued on one block, the second late");
+    start_band(0, SourceGenerator, "--seed 51 --ca prn=11,cn0=47,dopp=-500,code=12", 500, 1024);
+    wait_published(0, 501);
+    block = last_published[0] + 1;
+    j = ca_job(40, 11, 10);
+    j.capture = 0;
+    j.block = block;
+    j.noncoherent = 2;
+    doppler(j, -2000.0, 500.0, 9);
+    push_job(j);
+    j.tag = 41;
+    push_job(j, StatusLate, 1'b1, block);
+    finish_jobs();
+    begin
+      logic [31:0] data;
+      reg_read(RegIrqStatus, data);
+      check(data[1], "late job did not raise the job-error interrupt");
+      reg_write(RegIrqStatus, 32'h3);
+    end
+  endtask
+
+  // ==========================================================================
+  // BAND RESET
+  // ==========================================================================
+
+  task automatic case_band_reset();
+    acq_job_t j;
+    longint   block;
+    $display("case: band reset during a waiting and during a running capture");
+    start_band(0, SourceGenerator, "--seed 61 --ca prn=20,cn0=46,dopp=700,code=500", 700, 1024);
+    start_band(1, SourceGenerator, "--seed 62 --ca prn=21,cn0=46,dopp=-900,code=40", 100, 1024);
+    wait_published(0, 701);
+    wait_published(1, 101);
+
+    // waiting: the named block is never published
+    publishing[0] = 1'b0;
+    @(posedge clk);
+    block = last_published[0] + 6;
+    j = ca_job(50, 20, 10);
+    j.capture = 0;
+    j.block = block;
+    doppler(j, 0.0, 500.0, 3);
+    push_job(j, StatusBandReset, 1'b1, block);
+    j.tag = 51;
+    j.capture = 1;
+    push_job(j, StatusBandReset, 1'b1, 0);
+    j = ca_job(52, 21, 10);
+    j.band = 1;
+    doppler(j, -1500.0, 500.0, 3);
+    push_job(j);
+    j.tag = 53;
+    j.capture = 2;
+    push_job(j);
+    wait_phase(1, 3);
+    band_reset_pulse(0);
+    finish_jobs();
+
+    // running: blocks arrive slowly, so the capture is still reading when the band resets
+    start_band(0, SourceGenerator, "--seed 63 --ca prn=20,cn0=46,dopp=700,code=500", 0, 4096);
+    j = ca_job(54, 20, 11);
+    j.capture = 0;
+    j.block = 2;
+    j.noncoherent = 4;
+    doppler(j, 0.0, 500.0, 3);
+    push_job(j, StatusBandReset, 1'b1, 2);
+    pending[$].drop_snapshot = 1'b1;
+    j.tag = 55;
+    j.capture = 2;
+    j.noncoherent = 1;
+    push_job(j, StatusNoSnapshot, 1'b1, 0);
+    j = ca_job(56, 21, 10);
+    j.band = 1;
+    doppler(j, -1500.0, 500.0, 3);
+    push_job(j);
+    wait_phase(2);
+    repeat (30000) @(posedge clk);
+    band_reset_pulse(0);
+    finish_jobs();
+    reg_write(RegIrqStatus, 32'h3);
+  endtask
+
+  // ==========================================================================
+  // FULL QUEUE
+  // ==========================================================================
+
+  task automatic case_queue_full();
+    acq_job_t j;
+    longint   block;
+    int       q;
+    bit       r;
+    int       p;
+    int       t;
+    $display("case: full job queue and illegal jobs");
+    start_band(0, SourceGenerator, "--seed 71 --ca prn=2,cn0=46,dopp=0,code=0", 10, 1024);
+    wait_published(0, 11);
+    publishing[0] = 1'b0;
+    @(posedge clk);
+    block = last_published[0] + 50;
+    j = ca_job(60, 2, 10);
+    j.capture = 0;
+    j.block = block;
+    push_job(j, StatusBandReset, 1'b1, block);
+    wait_phase(1, 0);
+
+    // illegal jobs change nothing
+    j.tag = 99;
+    j.coherent = 33;
+    stage_job(j);
+    reg_write(RegPush, 32'h1, RespSlverr);
+    j.coherent = 2;
+    j.noncoherent = 2;
+    j.log2_points = 13;
+    j.half = 0;
+    stage_job(j);
+    reg_write(RegPush, 32'h1, RespSlverr);
+    j = ca_job(98, 2, 10);
+    j.start_chip = 1023;
+    stage_job(j);
+    reg_write(RegPush, 32'h1, RespSlverr);
+    read_status(q, r, p, t);
+    check(q == 0 && r && p == 1 && t == 60, $sformatf("STATUS queued %0d running %0d phase %0d tag %0d", q, r, p, t));
+
+    for (int k = 0; k < CFG.acq_queue_depth; k++) begin
+      j = ca_job(61 + k, 2, 10);
+      push_job(j, StatusBandReset, 1'b1, 0);
+    end
+    read_status(q, r, p, t);
+    check(q == int'(CFG.acq_queue_depth), $sformatf("STATUS shows %0d queued", q));
+    j = ca_job(70, 2, 10);
+    stage_job(j);
+    reg_write(RegPush, 32'h1, RespSlverr);
+    read_status(q, r, p, t);
+    check(q == int'(CFG.acq_queue_depth) && t == 60, "a push into the full queue changed it");
+    band_reset_pulse(0);
+    finish_jobs();
+    reg_write(RegIrqStatus, 32'h3);
+  endtask
+
+  // ==========================================================================
+  // CORE RESET IN MID-JOB
+  // ==========================================================================
+
+  task automatic case_reset_mid_job();
+    acq_job_t    j;
+    logic [31:0] data;
+    $display("case: core reset in mid-job, access in the first cycle after it");
+    start_band(0, SourceGenerator, "--seed 81 --ca prn=4,cn0=47,dopp=-1200,code=200", 900, 1024);
+    wait_published(0, 901);
+    j = ca_job(80, 4, 11);
+    j.noncoherent = 3;
+    doppler(j, -3000.0, 500.0, 13);
+    push_job(j);
+    wait_phase(3);
+    repeat (5000) @(posedge clk);
+
+    @(posedge clk);
+    #(100ps);
+    core_reset();
+    repeat (8) @(posedge clk);
+    #(100ps);
+    rst_n = 1'b1;
+    results_since_reset = 0;
+    u_host.delay_max = 0;
+    u_host.read_check(Base | RegStatus, 32'h0, 32'h0000_FF3F);
+    u_host.delay_max = 3;
+    u_host.read_check(Base | RegJobsDone, 32'h0);
+    u_host.read_check(Base | RegIrqStatus, 32'h0, 32'h3);
+    repeat (2000) @(posedge clk);
+    check(got.size() == 0, "record after the reset from the job it ended");
+
+    // no snapshot survives the reset, and the unit works again
+    j = ca_job(81, 4, 11);
+    j.capture = 2;
+    push_job(j, StatusNoSnapshot);
+    j = ca_job(82, 4, 11);
+    j.noncoherent = 2;
+    doppler(j, -2000.0, 500.0, 5);
+    push_job(j);
+    finish_jobs();
+  endtask
+
+  // ==========================================================================
+  // SEEDED TRIALS
+  // ==========================================================================
+
+  // Trial t draws its PRN, C/N0, Doppler and code phase from seed 1000 + t. Each job is checked bit-exact against the
+  // model like any other, and its snapshot and outcome are written for the float search.
+  task automatic run_trials(int count);
+    int    first = 0;
+    string dir = "";
+    real   cn0_low = 31.0;
+    real   cn0_high = 38.0;
+    int    threshold = 768;
+    int    log_file;
+    void'($value$plusargs("trial_first=%d", first));
+    void'($value$plusargs("trial_dir=%s", dir));
+    void'($value$plusargs("cn0_low=%f", cn0_low));
+    void'($value$plusargs("cn0_high=%f", cn0_high));
+    void'($value$plusargs("threshold=%d", threshold));
+    check(dir != "", "trials need +trial_dir");
+    log_file = $fopen($sformatf("%s/trials_%04d.txt", dir, first), "w");
+    check(log_file != 0, "trial log");
+    for (int t = first; t < first + count; t++) begin
+      acq_job_t j;
+      expect_t  e;
+      string    args;
+      int       prn;
+      real      cn0;
+      real      dopp;
+      real      code;
+      rand_state = 32'h9e37_79b9 ^ (t * 32'h0101_0101 + 1000);
+      void'(next_random());
+      prn  = 1 + int'(next_random() % 32);
+      cn0  = cn0_low + (cn0_high - cn0_low) * real'(next_random() % 10000) / 10000.0;
+      dopp = -9000.0 + 18000.0 * real'(next_random() % 10000) / 10000.0;
+      code = 1023.0 * real'(next_random() % 100000) / 100000.0;
+      args = $sformatf("--seed %0d --ca prn=%0d,cn0=%.3f,dopp=%.1f,code=%.4f", 1000 + t, prn, cn0, dopp, code);
+      start_band(0, SourceGenerator, args, 10, 600);
+      wait_published(0, 10);
+      j = ca_job(t % 256, prn, 11);
+      j.capture = 0;
+      j.block = 11;
+      j.noncoherent = 10;
+      j.threshold = threshold;
+      doppler(j, -10000.0, 500.0, 41);
+      push_job(j);
+      finish_jobs();
+      e = finished[$];
+      check(nen_acq_dpi_snapshot_save($sformatf("%s/trial_%04d.bin", dir, t)) == 0, "snapshot file");
+      $fdisplay(log_file, "trial=%0d prn=%0d cn0=%.3f dopp=%.1f code=%.4f detected=%0d best=%0d noise=%0d bin=%0d lag=%0d",
+                t, prn, cn0, dopp, code, e.detected, e.best, e.noise, e.best_bin, e.best_phase);
+      $fdisplay(log_file, "job tag=%0d log2_points=%0d coherent=%0d noncoherent=%0d half=%0d start_chip=%0d code_step=%0d doppler_start=%0d doppler_step=%0d bins=%0d threshold=%0d g2_output=%0d",
+                j.tag, j.log2_points, j.coherent, j.noncoherent, j.half, j.start_chip, j.code_step,
+                j.doppler_start, j.doppler_step, j.bins, j.threshold, j.g2_output);
+      $fflush(log_file);
+      finished.delete();
+      $display("trial %0d: PRN %0d, %.2f dB-Hz, detected %0d, search cycles %0d", t, prn, cn0, e.detected,
+               e.search_cycles);
+    end
+    $fclose(log_file);
+  endtask
