@@ -137,3 +137,12 @@ pnr: check-flow
 	@! grep -q "VIOLATED" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
 	@grep -q "unrouted nets 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
 	@grep -q "DRC violations 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+
+# LONG RUNS
+# The 500 seeded acquisition trials against the float search. make test runs the first 10 of them (acq_trials).
+ACQ_TRIALS ?= 500
+ACQ_TRIAL_JOBS ?= 4
+
+.PHONY: acq-trials
+acq-trials:
+	@ACQ_TRIALS=$(ACQ_TRIALS) ACQ_TRIAL_JOBS=$(ACQ_TRIAL_JOBS) python3 dv/tb/acq_trials/test.py

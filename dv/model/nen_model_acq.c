@@ -489,7 +489,7 @@ static void put(uint64_t *word, unsigned low, unsigned width, uint64_t value) {
 static void header(const nen_acq_job_t *job, const nen_acq_outcome_t *o, unsigned kind, nen_acq_record_t *rec) {
   memset(rec, 0, sizeof(*rec));
   uint64_t *w = &rec->word[0][0];
-  unsigned valid = !(o->gap || o->overflow || o->overrun || o->blanked);
+  unsigned valid = o->status == NEN_ACQ_DONE && !(o->gap || o->overflow || o->overrun || o->blanked);
   put(w, 0, 8, kind);
   put(w, 8, 8, job->tag);
   put(w, 32, 1, valid);

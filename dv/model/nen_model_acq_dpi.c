@@ -202,14 +202,13 @@ int nen_acq_dpi_expect(int status, long long start_block) {
   capture_used = 0;
 
   if (job.capture == NEN_ACQ_REUSE) {
-    if (!last.valid || last.points < nen_acq_job_points(&job)) outcome.status = NEN_ACQ_NO_SNAPSHOT;
-    if (last.valid) {
-      unsigned status_kept = outcome.status;
+    if (last.valid && last.points >= nen_acq_job_points(&job)) {
       outcome = last.outcome;
-      outcome.status = status_kept;
+      outcome.status = NEN_ACQ_DONE;
       outcome.captured = 0;
       outcome.points = 0;
     } else {
+      outcome.status = NEN_ACQ_NO_SNAPSHOT;
       outcome.index = 0;
     }
   } else if (outcome.status == NEN_ACQ_DONE) {
@@ -220,6 +219,10 @@ int nen_acq_dpi_expect(int status, long long start_block) {
     last.valid = 1;
     last.points = outcome.points;
     last.outcome = outcome;
+  } else if (outcome.status == NEN_ACQ_LATE) {
+    store_block_t *b = store_find((int)job.band, (uint64_t)start_block, 0);
+    outcome.overrun = 1;
+    outcome.band_gen = b ? b->band_gen : 0;
   }
 
   if (outcome.status == NEN_ACQ_DONE) nen_acq_search(&job, snapshot, code_ram, &result, NULL);

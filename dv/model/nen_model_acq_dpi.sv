@@ -82,7 +82,7 @@ package nen_model_acq_dpi;
     int unsigned code_step;
     int unsigned doppler_start;
     int unsigned doppler_step;
-    int unsigned bins;
+    int unsigned bin_count;
     int unsigned threshold;
   } acq_job_t;
 
@@ -114,7 +114,7 @@ package nen_model_acq_dpi;
     nen_acq_dpi_job_field(23, longint'(j.code_step));
     nen_acq_dpi_job_field(24, longint'(j.doppler_start));
     nen_acq_dpi_job_field(25, longint'(j.doppler_step));
-    nen_acq_dpi_job_field(26, longint'(j.bins));
+    nen_acq_dpi_job_field(26, longint'(j.bin_count));
     nen_acq_dpi_job_field(27, longint'(j.threshold));
   endfunction
 

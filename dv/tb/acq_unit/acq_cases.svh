@@ -52,9 +52,9 @@
   endtask
 
   task automatic finish_jobs(longint limit = 20_000_000);
-    int before = finished.size();
+    int finished_before = finished.size();
     wait_results(limit);
-    results_since_reset += finished.size() - before;
+    results_since_reset += finished.size() - finished_before;
     check_summary_registers();
   endtask
 
@@ -70,21 +70,21 @@
                               32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_007F, 32'h0000_FFFF,
                               32'h3FFF_3FFF, 32'hFFFF_3FFF, 32'h3FFF_3FFF, 32'hFFFF_3FFF, 32'h8FFF_FFFF};
     $display("case: register map");
-    u_host.read_check(Base | RegStatus, 32'h0, 32'h0000_FF3F);
-    u_host.read_check(Base | RegJobsDone, 32'h0);
-    u_host.read_check(Base | RegIrqStatus, 32'h0, 32'h3);
-    u_host.read_check(Base | RegIrqEnable, 32'h0, 32'h3);
-    u_host.read_check(Base | RegLastResult, 32'h0, 32'hFFF);
+    u_host.read_check(Base | {16'd0, RegStatus}, 32'h0, 32'h0000_FF3F);
+    u_host.read_check(Base | {16'd0, RegJobsDone}, 32'h0);
+    u_host.read_check(Base | {16'd0, RegIrqStatus}, 32'h0, 32'h3);
+    u_host.read_check(Base | {16'd0, RegIrqEnable}, 32'h0, 32'h3);
+    u_host.read_check(Base | {16'd0, RegLastResult}, 32'h0, 32'hFFF);
     for (int k = 0; k < 15; k++) begin
-      u_host.read_check(Base | 32'(offset[k]), 32'h0, mask[k]);
+      u_host.read_check(Base | {16'd0, offset[k]}, 32'h0, mask[k]);
       reg_write(offset[k], 32'hFFFF_FFFF);
-      u_host.read_check(Base | 32'(offset[k]), mask[k], mask[k]);
+      u_host.read_check(Base | {16'd0, offset[k]}, mask[k], mask[k]);
       reg_write(offset[k], 32'h5A5A_A5A5 ^ (32'h1111_1111 * k));
-      u_host.read_check(Base | 32'(offset[k]), 32'h5A5A_A5A5 ^ (32'h1111_1111 * k), mask[k]);
+      u_host.read_check(Base | {16'd0, offset[k]}, 32'h5A5A_A5A5 ^ (32'h1111_1111 * k), mask[k]);
     end
     for (int k = 0; k < 15; k++) reg_write(offset[k], 32'h0);
     reg_write(RegIrqEnable, 32'h3);
-    u_host.read_check(Base | RegIrqEnable, 32'h3, 32'h3);
+    u_host.read_check(Base | {16'd0, RegIrqEnable}, 32'h3, 32'h3);
 
     // SLVERR: read-only writes, write-only reads, unmapped offsets, an illegal push
     begin
@@ -101,8 +101,8 @@
       reg_write(16'h0800, 32'h1, RespSlverr);
       reg_write(RegPush, 32'h1, RespSlverr);  // staged job is all zero, so illegal
     end
-    u_host.read_check(Base | RegStatus, 32'h0, 32'h0000_FF3F);
-    u_host.read_check(Base | RegJobsDone, 32'h0);
+    u_host.read_check(Base | {16'd0, RegStatus}, 32'h0, 32'h0000_FF3F);
+    u_host.read_check(Base | {16'd0, RegJobsDone}, 32'h0);
     check(!irq, "interrupt without a job");
   endtask
 
@@ -123,7 +123,7 @@
     j = ca_job(1, 3, 10);
     j.coherent = 2;
     j.noncoherent = 3;
-    doppler(j, 0.0, 500.0, 5);
+    j = with_doppler(j, 0.0, 500.0, 5);
     push_job(j);
 
     j = ca_job(2, 14, 12);
@@ -131,7 +131,7 @@
     j.coherent = 3;
     j.noncoherent = 2;
     j.mix_step = mix_step(250000.0);
-    doppler(j, -3500.0, 300.0, 4);
+    j = with_doppler(j, -3500.0, 300.0, 4);
     push_job(j);
 
     j = ca_job(3, 14, 11);
@@ -139,7 +139,7 @@
     j.capture = 2;
     j.noncoherent = 8;
     j.start_chip = 700;
-    doppler(j, -2000.0, -250.0, 7);
+    j = with_doppler(j, -2000.0, -250.0, 7);
     push_job(j);
 
     j = ca_job(4, 3, 13);
@@ -147,7 +147,7 @@
     j.block = last_published[0] + 3;
     j.coherent = 2;
     j.noncoherent = 2;
-    doppler(j, 1000.0, 250.0, 3);
+    j = with_doppler(j, 1000.0, 250.0, 3);
     push_job(j);
 
     finish_jobs();
@@ -157,7 +157,7 @@
       check(data[0] && !data[1], $sformatf("IRQ_STATUS %h after four good jobs", data));
       check(irq, "job-done interrupt not raised");
       reg_write(RegIrqStatus, 32'h1);
-      u_host.read_check(Base | RegIrqStatus, 32'h0, 32'h3);
+      u_host.read_check(Base | {16'd0, RegIrqStatus}, 32'h0, 32'h3);
       @(posedge clk);
       check(!irq, "interrupt still raised after the clear");
     end
@@ -182,7 +182,7 @@
     j.capture = 0;
     j.block = last_published[0] + 1;
     j.noncoherent = 10;
-    doppler(j, -10000.0, 500.0, 41);
+    j = with_doppler(j, -10000.0, 500.0, 41);
     ready_permille = 1000;
     pops[0].delete();
     push_job(j);
@@ -226,7 +226,7 @@
     j.requant_shift = 3;
     j.coherent = 4;
     j.noncoherent = 1;
-    doppler(j, 0.0, 2000.0, 2);
+    j = with_doppler(j, 0.0, 2000.0, 2);
     model_job(j);
     void'(nen_acq_dpi_replica_value(0));
     for (int p = 0; p < 8192; p++) pattern_value[p] = nen_acq_dpi_replica_value(p) > 0 ? 8'h77 : 8'h99;
@@ -299,8 +299,8 @@
       j.code_step = 32'h8000_0000;
       j.doppler_start = rate_step(-1500.0, rate);
       j.doppler_step = rate_step(500.0, rate);
-      j.bins = 5;
-      j.threshold = 16'd2560;
+      j.bin_count = 5;
+      j.threshold = 2560;
       push_job(j);
     end
     finish_jobs();
@@ -328,7 +328,7 @@
     j.capture = 0;
     j.block = block;
     j.noncoherent = 2;
-    doppler(j, -2000.0, 500.0, 9);
+    j = with_doppler(j, -2000.0, 500.0, 9);
     push_job(j);
     j.tag = 41;
     push_job(j, StatusLate, 1'b1, block);
@@ -361,14 +361,14 @@
     j = ca_job(50, 20, 10);
     j.capture = 0;
     j.block = block;
-    doppler(j, 0.0, 500.0, 3);
+    j = with_doppler(j, 0.0, 500.0, 3);
     push_job(j, StatusBandReset, 1'b1, block);
     j.tag = 51;
     j.capture = 1;
     push_job(j, StatusBandReset, 1'b1, 0);
     j = ca_job(52, 21, 10);
     j.band = 1;
-    doppler(j, -1500.0, 500.0, 3);
+    j = with_doppler(j, -1500.0, 500.0, 3);
     push_job(j);
     j.tag = 53;
     j.capture = 2;
@@ -383,7 +383,7 @@
     j.capture = 0;
     j.block = 2;
     j.noncoherent = 4;
-    doppler(j, 0.0, 500.0, 3);
+    j = with_doppler(j, 0.0, 500.0, 3);
     push_job(j, StatusBandReset, 1'b1, 2);
     pending[$].drop_snapshot = 1'b1;
     j.tag = 55;
@@ -392,7 +392,7 @@
     push_job(j, StatusNoSnapshot, 1'b1, 0);
     j = ca_job(56, 21, 10);
     j.band = 1;
-    doppler(j, -1500.0, 500.0, 3);
+    j = with_doppler(j, -1500.0, 500.0, 3);
     push_job(j);
     wait_phase(2);
     repeat (30000) @(posedge clk);
@@ -470,7 +470,7 @@
     wait_published(0, 901);
     j = ca_job(80, 4, 11);
     j.noncoherent = 3;
-    doppler(j, -3000.0, 500.0, 13);
+    j = with_doppler(j, -3000.0, 500.0, 13);
     push_job(j);
     wait_phase(3);
     repeat (5000) @(posedge clk);
@@ -483,10 +483,10 @@
     rst_n = 1'b1;
     results_since_reset = 0;
     u_host.delay_max = 0;
-    u_host.read_check(Base | RegStatus, 32'h0, 32'h0000_FF3F);
+    u_host.read_check(Base | {16'd0, RegStatus}, 32'h0, 32'h0000_FF3F);
     u_host.delay_max = 3;
-    u_host.read_check(Base | RegJobsDone, 32'h0);
-    u_host.read_check(Base | RegIrqStatus, 32'h0, 32'h3);
+    u_host.read_check(Base | {16'd0, RegJobsDone}, 32'h0);
+    u_host.read_check(Base | {16'd0, RegIrqStatus}, 32'h0, 32'h3);
     repeat (2000) @(posedge clk);
     check(got.size() == 0, "record after the reset from the job it ended");
 
@@ -496,7 +496,7 @@
     push_job(j, StatusNoSnapshot);
     j = ca_job(82, 4, 11);
     j.noncoherent = 2;
-    doppler(j, -2000.0, 500.0, 5);
+    j = with_doppler(j, -2000.0, 500.0, 5);
     push_job(j);
     finish_jobs();
   endtask
@@ -510,9 +510,9 @@
   task automatic run_trials(int count);
     int    first = 0;
     string dir = "";
-    real   cn0_low = 31.0;
-    real   cn0_high = 38.0;
-    int    threshold = 768;
+    real   cn0_low = 28.0;
+    real   cn0_high = 44.0;
+    int    threshold = 896;
     int    log_file;
     void'($value$plusargs("trial_first=%d", first));
     void'($value$plusargs("trial_dir=%s", dir));
@@ -544,7 +544,7 @@
       j.block = 11;
       j.noncoherent = 10;
       j.threshold = threshold;
-      doppler(j, -10000.0, 500.0, 41);
+      j = with_doppler(j, -10000.0, 500.0, 41);
       push_job(j);
       finish_jobs();
       e = finished[$];
@@ -553,7 +553,7 @@
                 t, prn, cn0, dopp, code, e.detected, e.best, e.noise, e.best_bin, e.best_phase);
       $fdisplay(log_file, "job tag=%0d log2_points=%0d coherent=%0d noncoherent=%0d half=%0d start_chip=%0d code_step=%0d doppler_start=%0d doppler_step=%0d bins=%0d threshold=%0d g2_output=%0d",
                 j.tag, j.log2_points, j.coherent, j.noncoherent, j.half, j.start_chip, j.code_step,
-                j.doppler_start, j.doppler_step, j.bins, j.threshold, j.g2_output);
+                j.doppler_start, j.doppler_step, j.bin_count, j.threshold, j.g2_output);
       $fflush(log_file);
       finished.delete();
       $display("trial %0d: PRN %0d, %.2f dB-Hz, detected %0d, search cycles %0d", t, prn, cn0, e.detected,

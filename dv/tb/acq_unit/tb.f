@@ -1,6 +1,5 @@
 --top-module tb_acq_unit
 +incdir+dv/tb/acq_unit
--CFLAGS -O2
 -f rtl/nen_acq.f
 dv/gen/nen_gen.c
 dv/gen/nen_gen_dpi.c

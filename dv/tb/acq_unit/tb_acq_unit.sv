@@ -189,7 +189,7 @@ module tb_acq_unit;
       SourcePattern: begin
         longint offset = index - pattern_base[b];
         if (offset < 0) return 8'h00;
-        return pattern_value[(offset/2)%pattern_points[b]];
+        return pattern_value[13'((offset/2)%longint'(pattern_points[b]))];
       end
       default: return 8'h00;
     endcase
@@ -213,7 +213,7 @@ module tb_acq_unit;
   task automatic publish_block(int b);
     longint       block = next_block[b];
     block_flags_t flags = '0;
-    for (int k = 0; k < 512; k++) ring_write(b, block * 512 + k, source_sample(b, block * 512 + k));
+    for (longint k = 0; k < 512; k++) ring_write(b, block * 512 + k, source_sample(b, block * 512 + k));
     flags.band_gen = band_gen_t'(band_gen[b]);
     if (block - 16 >= first_block[b] && hold_valid[b] && longint'(hold_block[b]) <= block - 16) begin
       flags.overrun = 1'b1;
@@ -227,7 +227,7 @@ module tb_acq_unit;
       u_ring1.publish(block);
     end
     nen_acq_dpi_ring_flags(b, block, 0, 0, int'(flags.overrun), 0, band_gen[b]);
-    if (block - KeepBlocks >= first_block[b]) ring_forget(b, block - KeepBlocks);
+    if (block - longint'(KeepBlocks) >= first_block[b]) ring_forget(b, block - longint'(KeepBlocks));
     published_block[b] <= block_num_t'(block);
     published_valid[b] <= 1'b1;
     last_published[b] = block;
@@ -386,18 +386,23 @@ module tb_acq_unit;
     return r;
   endfunction
 
-  // The sequence number belongs to the DMA and search cycles are measured separately. The header flags of a job that
-  // ended without a search are not defined by the acquisition chapter.
-  function automatic record_t compare_mask(record_t model);
+  // The sequence number belongs to the DMA and search cycles are measured separately. A capture ended by a band
+  // reset reports the flags and points of the words it had read, which depend on timing.
+  function automatic record_t compare_mask(record_t model, bit running_reset);
     record_t m = '1;
     m[0][31:16] = '0;
     if (model[0][7:0] == 8'h05) m[2][95:64] = '0;
-    if (model[0][7:0] == 8'h05 && model[0][50:48] != 3'd0) m[0][47:32] = '0;
+    if (running_reset) begin
+      m[0][47:40] = '0;
+      m[0][36:33] = '0;
+      m[2][127:96] = '0;
+    end
     return m;
   endfunction
 
-  function automatic void compute_expectation(ref expect_t e, record_t first);
-    int count;
+  function automatic expect_t compute_expectation(expect_t job_expect, record_t first);
+    expect_t e = job_expect;
+    int      count;
     if (!e.start_known) e.start_block = longint'(first[0][127:64]) / 512;
     if (e.job.capture == 1 && e.status == StatusDone)
       check(e.start_block > e.published_at_push,
@@ -418,20 +423,21 @@ module tb_acq_unit;
     e.best_bin = int'(nen_acq_dpi_result(ResultBestBin));
     e.best_phase = int'(nen_acq_dpi_result(ResultBestPhase));
     e.computed = 1'b1;
+    return e;
   endfunction
 
   always @(posedge clk) begin
     while (got.size() > 0) begin
-      got_t    g = got.pop_front();
-      record_t model;
-      record_t mask;
+      automatic got_t g = got.pop_front();
+      automatic record_t model;
+      automatic record_t mask;
       if (pending.size() == 0) begin
         check(1'b0, {"unexpected record ", hex_record(g.data)});
         continue;
       end
-      if (!pending[0].computed) compute_expectation(pending[0], g.data);
+      if (!pending[0].computed) pending[0] = compute_expectation(pending[0], g.data);
       model = model_record(pending[0].next_record);
-      mask  = compare_mask(model);
+      mask  = compare_mask(model, pending[0].drop_snapshot);
       check((g.data & mask) == (model & mask),
             $sformatf("tag %0d record %0d of %0d:\n  seen     %s\n  expected %s", pending[0].job.tag,
                       pending[0].next_record, pending[0].records, hex_record(g.data), hex_record(model)));
@@ -459,11 +465,11 @@ module tb_acq_unit;
   // ==========================================================================
 
   task automatic reg_write(logic [15:0] offset, logic [31:0] data, axi_resp_e resp = RespOkay);
-    u_host.write(Base | 32'(offset), data, resp);
+    u_host.write(Base | {16'd0, offset}, data, resp);
   endtask
 
   task automatic reg_read(logic [15:0] offset, output logic [31:0] data, input axi_resp_e resp = RespOkay);
-    u_host.read(Base | 32'(offset), data, resp);
+    u_host.read(Base | {16'd0, offset}, data, resp);
   endtask
 
   function automatic logic [31:0] job_ctrl(acq_job_t j);
@@ -480,7 +486,7 @@ module tb_acq_unit;
     reg_write(RegCodeStep, j.code_step);
     reg_write(RegDopplerStart, j.doppler_start);
     reg_write(RegDopplerStep, j.doppler_step);
-    reg_write(RegSearch, {j.threshold[15:0], 9'd0, j.bins[6:0]});
+    reg_write(RegSearch, {j.threshold[15:0], 9'd0, j.bin_count[6:0]});
     reg_write(RegStartChip, {16'd0, j.start_chip[15:0]});
     reg_write(RegCodeG1Taps, {2'd0, j.g1_output[13:0], 2'd0, j.g1_feedback[13:0]});
     reg_write(RegCodeG1Init, {j.g1_restart[15:0], 2'd0, j.g1_init[13:0]});
@@ -519,16 +525,16 @@ module tb_acq_unit;
     j.noncoherent = 1;
     j.resample_step = int'(points_per_sample * 4294967296.0 + 0.5);
     j.requant_shift = (log2_points == 13) ? 3 : 4;
-    j.g1_feedback = 14'h204;
-    j.g1_output = 14'h200;
-    j.g1_init = 14'h3FF;
-    j.g2_feedback = 14'h3A6;
+    j.g1_feedback = 32'h204;
+    j.g1_output = 32'h200;
+    j.g1_init = 32'h3FF;
+    j.g2_feedback = 32'h3A6;
     j.g2_output = (1 << (select[prn-1][0] - 1)) | (1 << (select[prn-1][1] - 1));
-    j.g2_init = 14'h3FF;
+    j.g2_init = 32'h3FF;
     j.length = 1023;
     j.code_step = int'(1.023e6 / (real'(1 << log2_points) * 1000.0) * 4294967296.0 + 0.5);
-    j.bins = 1;
-    j.threshold = 16'd768;
+    j.bin_count = 1;
+    j.threshold = 768;
     return j;
   endfunction
 
@@ -538,10 +544,12 @@ module tb_acq_unit;
     return int'(s);
   endfunction
 
-  function automatic void doppler(ref acq_job_t j, real start_hz, real step_hz, int bins);
-    j.doppler_start = hz_step(start_hz, j.log2_points);
-    j.doppler_step = hz_step(step_hz, j.log2_points);
-    j.bins = bins;
+  function automatic acq_job_t with_doppler(acq_job_t j, real start_hz, real step_hz, int count);
+    acq_job_t r = j;
+    r.doppler_start = hz_step(start_hz, int'(j.log2_points));
+    r.doppler_step = hz_step(step_hz, int'(j.log2_points));
+    r.bin_count = count;
+    return r;
   endfunction
 
   task automatic core_reset();
