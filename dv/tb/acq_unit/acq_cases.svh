@@ -35,14 +35,14 @@
     end
   endtask
 
-  int unsigned results_since_reset;
 
   // Counters and the latest result after the outstanding jobs are checked.
   task automatic check_summary_registers();
     logic [31:0] data;
     expect_t     e;
     reg_read(RegJobsDone, data);
-    check(data == results_since_reset, $sformatf("JOBS_DONE %0d, expected %0d", data, results_since_reset));
+    check(data == results_seen - results_at_reset,
+          $sformatf("JOBS_DONE %0d, expected %0d", data, results_seen - results_at_reset));
     if (finished.size() == 0) return;
     e = finished[$];
     reg_read(RegLastResult, data);
@@ -52,9 +52,7 @@
   endtask
 
   task automatic finish_jobs(longint limit = 20_000_000);
-    int finished_before = finished.size();
     wait_results(limit);
-    results_since_reset += finished.size() - finished_before;
     check_summary_registers();
   endtask
 
@@ -70,21 +68,21 @@
                               32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_007F, 32'h0000_FFFF,
                               32'h3FFF_3FFF, 32'hFFFF_3FFF, 32'h3FFF_3FFF, 32'hFFFF_3FFF, 32'h8FFF_FFFF};
     $display("case: register map");
-    u_host.read_check(Base | {16'd0, RegStatus}, 32'h0, 32'h0000_FF3F);
-    u_host.read_check(Base | {16'd0, RegJobsDone}, 32'h0);
-    u_host.read_check(Base | {16'd0, RegIrqStatus}, 32'h0, 32'h3);
-    u_host.read_check(Base | {16'd0, RegIrqEnable}, 32'h0, 32'h3);
-    u_host.read_check(Base | {16'd0, RegLastResult}, 32'h0, 32'hFFF);
+    reg_check(RegStatus, 32'h0, 32'h0000_FF3F);
+    reg_check(RegJobsDone, 32'h0);
+    reg_check(RegIrqStatus, 32'h0, 32'h3);
+    reg_check(RegIrqEnable, 32'h0, 32'h3);
+    reg_check(RegLastResult, 32'h0, 32'hFFF);
     for (int k = 0; k < 15; k++) begin
-      u_host.read_check(Base | {16'd0, offset[k]}, 32'h0, mask[k]);
+      reg_check(offset[k], 32'h0, mask[k]);
       reg_write(offset[k], 32'hFFFF_FFFF);
-      u_host.read_check(Base | {16'd0, offset[k]}, mask[k], mask[k]);
+      reg_check(offset[k], mask[k], mask[k]);
       reg_write(offset[k], 32'h5A5A_A5A5 ^ (32'h1111_1111 * k));
-      u_host.read_check(Base | {16'd0, offset[k]}, 32'h5A5A_A5A5 ^ (32'h1111_1111 * k), mask[k]);
+      reg_check(offset[k], 32'h5A5A_A5A5 ^ (32'h1111_1111 * k), mask[k]);
     end
     for (int k = 0; k < 15; k++) reg_write(offset[k], 32'h0);
     reg_write(RegIrqEnable, 32'h3);
-    u_host.read_check(Base | {16'd0, RegIrqEnable}, 32'h3, 32'h3);
+    reg_check(RegIrqEnable, 32'h3, 32'h3);
 
     // SLVERR: read-only writes, write-only reads, unmapped offsets, an illegal push
     begin
@@ -101,8 +99,8 @@
       reg_write(16'h0800, 32'h1, RespSlverr);
       reg_write(RegPush, 32'h1, RespSlverr);  // staged job is all zero, so illegal
     end
-    u_host.read_check(Base | {16'd0, RegStatus}, 32'h0, 32'h0000_FF3F);
-    u_host.read_check(Base | {16'd0, RegJobsDone}, 32'h0);
+    reg_check(RegStatus, 32'h0, 32'h0000_FF3F);
+    reg_check(RegJobsDone, 32'h0);
     check(!irq, "interrupt without a job");
   endtask
 
@@ -115,8 +113,8 @@
     $display("case: every FFT size, coherent and non-coherent mixes, both bands, reuse");
     start_band(0, SourceGenerator,
                "--seed 21 --ca prn=3,cn0=50,dopp=1250,code=100.5 --ca prn=14,cn0=47,dopp=-3000,code=700.25", 4,
-               1024);
-    start_band(1, SourceGenerator, "--seed 22 --if 250000 --ca prn=14,cn0=48,dopp=-2600,code=33.5", 2, 1024);
+               600);
+    start_band(1, SourceGenerator, "--seed 22 --if 250000 --ca prn=14,cn0=48,dopp=-2600,code=33.5", 2, 600);
     wait_published(0, 5);
     wait_published(1, 3);
 
@@ -143,8 +141,6 @@
     push_job(j);
 
     j = ca_job(4, 3, 13);
-    j.capture = 0;
-    j.block = last_published[0] + 3;
     j.coherent = 2;
     j.noncoherent = 2;
     j = with_doppler(j, 1000.0, 250.0, 3);
@@ -157,7 +153,7 @@
       check(data[0] && !data[1], $sformatf("IRQ_STATUS %h after four good jobs", data));
       check(irq, "job-done interrupt not raised");
       reg_write(RegIrqStatus, 32'h1);
-      u_host.read_check(Base | {16'd0, RegIrqStatus}, 32'h0, 32'h3);
+      reg_check(RegIrqStatus, 32'h0, 32'h3);
       @(posedge clk);
       check(!irq, "interrupt still raised after the clear");
     end
@@ -176,7 +172,7 @@
     longint   end_cycle = -1;
     longint   measured;
     $display("case: target search");
-    start_band(0, SourceGenerator, "--seed 31 --ca prn=7,cn0=45,dopp=2200,code=321.7", 100, 1024);
+    start_band(0, SourceGenerator, "--seed 31 --ca prn=7,cn0=45,dopp=2200,code=321.7", 100, 600);
     wait_published(0, 101);
     j = ca_job(10, 7, 11);
     j.capture = 0;
@@ -233,7 +229,7 @@
     base_block = 300;
     pattern_base[0] = (base_block + 1) * 512;
     pattern_points[0] = 8192;
-    start_band(0, SourcePattern, "", base_block, 1024);
+    start_band(0, SourcePattern, "", base_block, 600);
     wait_published(0, base_block);
     j.block = base_block + 1;
     push_job(j);
@@ -276,7 +272,7 @@
     while (code < 0) code += 10230.0;
     args = $sformatf("--seed 41 --mem file=%s,chiprate=10.23e6,carrier=1176.45e6,cn0=56,dopp=-800,code=%.6f", path,
                      code);
-    start_band(1, SourceGenerator, args, start_block - 2, 1024);
+    start_band(1, SourceGenerator, args, start_block - 2, 600);
     wait_published(1, start_block - 1);
     nen_acq_dpi_remove_file(path);
 
@@ -300,7 +296,7 @@
       j.doppler_start = rate_step(-1500.0, rate);
       j.doppler_step = rate_step(500.0, rate);
       j.bin_count = 5;
-      j.threshold = 2560;
+      j.threshold = 4096;
       push_job(j);
     end
     finish_jobs();
@@ -321,7 +317,7 @@
     acq_job_t j;
     longint   block;
     $display("case: two captures queued on one block, the second late");
-    start_band(0, SourceGenerator, "--seed 51 --ca prn=11,cn0=47,dopp=-500,code=12", 500, 1024);
+    start_band(0, SourceGenerator, "--seed 51 --ca prn=11,cn0=47,dopp=-500,code=12", 500, 600);
     wait_published(0, 501);
     block = last_published[0] + 1;
     j = ca_job(40, 11, 10);
@@ -349,8 +345,8 @@
     acq_job_t j;
     longint   block;
     $display("case: band reset during a waiting and during a running capture");
-    start_band(0, SourceGenerator, "--seed 61 --ca prn=20,cn0=46,dopp=700,code=500", 700, 1024);
-    start_band(1, SourceGenerator, "--seed 62 --ca prn=21,cn0=46,dopp=-900,code=40", 100, 1024);
+    start_band(0, SourceGenerator, "--seed 61 --ca prn=20,cn0=46,dopp=700,code=500", 700, 600);
+    start_band(1, SourceGenerator, "--seed 62 --ca prn=21,cn0=46,dopp=-900,code=40", 100, 600);
     wait_published(0, 701);
     wait_published(1, 101);
 
@@ -413,7 +409,7 @@
     int       p;
     int       t;
     $display("case: full job queue and illegal jobs");
-    start_band(0, SourceGenerator, "--seed 71 --ca prn=2,cn0=46,dopp=0,code=0", 10, 1024);
+    start_band(0, SourceGenerator, "--seed 71 --ca prn=2,cn0=46,dopp=0,code=0", 10, 600);
     wait_published(0, 11);
     publishing[0] = 1'b0;
     @(posedge clk);
@@ -430,9 +426,8 @@
     stage_job(j);
     reg_write(RegPush, 32'h1, RespSlverr);
     j.coherent = 2;
-    j.noncoherent = 2;
+    j.noncoherent = 3;
     j.log2_points = 13;
-    j.half = 0;
     stage_job(j);
     reg_write(RegPush, 32'h1, RespSlverr);
     j = ca_job(98, 2, 10);
@@ -466,7 +461,7 @@
     acq_job_t    j;
     logic [31:0] data;
     $display("case: core reset in mid-job, access in the first cycle after it");
-    start_band(0, SourceGenerator, "--seed 81 --ca prn=4,cn0=47,dopp=-1200,code=200", 900, 1024);
+    start_band(0, SourceGenerator, "--seed 81 --ca prn=4,cn0=47,dopp=-1200,code=200", 900, 600);
     wait_published(0, 901);
     j = ca_job(80, 4, 11);
     j.noncoherent = 3;
@@ -481,12 +476,11 @@
     repeat (8) @(posedge clk);
     #(100ps);
     rst_n = 1'b1;
-    results_since_reset = 0;
     u_host.delay_max = 0;
-    u_host.read_check(Base | {16'd0, RegStatus}, 32'h0, 32'h0000_FF3F);
+    reg_check(RegStatus, 32'h0, 32'h0000_FF3F);
     u_host.delay_max = 3;
-    u_host.read_check(Base | {16'd0, RegJobsDone}, 32'h0);
-    u_host.read_check(Base | {16'd0, RegIrqStatus}, 32'h0, 32'h3);
+    reg_check(RegJobsDone, 32'h0);
+    reg_check(RegIrqStatus, 32'h0, 32'h3);
     repeat (2000) @(posedge clk);
     check(got.size() == 0, "record after the reset from the job it ended");
 
@@ -506,7 +500,8 @@
   // ==========================================================================
 
   // Trial t draws its PRN, C/N0, Doppler and code phase from seed 1000 + t. Each job is checked bit-exact against the
-  // model like any other, and its snapshot and outcome are written for the float search.
+  // model like any other, and its snapshot and outcome are written for the float search. The IF is made at
+  // 4.096 MS/s, two ring samples per point, so that the capture takes a tenth of the search time.
   task automatic run_trials(int count);
     int    first = 0;
     string dir = "";
@@ -536,12 +531,15 @@
       cn0  = cn0_low + (cn0_high - cn0_low) * real'(next_random() % 10000) / 10000.0;
       dopp = -9000.0 + 18000.0 * real'(next_random() % 10000) / 10000.0;
       code = 1023.0 * real'(next_random() % 100000) / 100000.0;
-      args = $sformatf("--seed %0d --ca prn=%0d,cn0=%.3f,dopp=%.1f,code=%.4f", 1000 + t, prn, cn0, dopp, code);
+      args = $sformatf("--seed %0d --rate 4.096e6 --ca prn=%0d,cn0=%.3f,dopp=%.1f,code=%.4f", 1000 + t, prn, cn0,
+                       dopp, code);
       start_band(0, SourceGenerator, args, 10, 600);
       wait_published(0, 10);
       j = ca_job(t % 256, prn, 11);
       j.capture = 0;
       j.block = 11;
+      j.resample_step = 32'h8000_0000;
+      j.requant_shift = 2;
       j.noncoherent = 10;
       j.threshold = threshold;
       j = with_doppler(j, -10000.0, 500.0, 41);

@@ -348,6 +348,7 @@ module tb_acq_unit;
   int unsigned ready_permille = 700;
   int unsigned records_seen;
   int unsigned results_seen;
+  int unsigned results_at_reset;
   bit          prev_valid;
   bit          prev_ready;
   record_t     prev_rec;
@@ -464,12 +465,58 @@ module tb_acq_unit;
   // HOST
   // ==========================================================================
 
+  // Every register access goes through one process, so the host's tasks are expanded once.
+  typedef struct {
+    bit          read;
+    logic [31:0] addr;
+    logic [31:0] data;
+    axi_resp_e   resp;
+  } bus_op_t;
+
+  bus_op_t     bus_queue[$];
+  int unsigned bus_issued;
+  int unsigned bus_done;
+  logic [31:0] bus_data;
+
+  initial begin
+    forever begin
+      bus_op_t     op;
+      logic [31:0] data;
+      wait (bus_queue.size() > 0);
+      op = bus_queue.pop_front();
+      if (op.read) begin
+        u_host.read(op.addr, data, op.resp);
+        bus_data = data;
+      end else begin
+        u_host.write(op.addr, op.data, op.resp);
+      end
+      bus_done++;
+    end
+  end
+
+  task automatic bus_access(bit read, logic [15:0] offset, logic [31:0] wdata, axi_resp_e resp,
+                            output logic [31:0] rdata);
+    int unsigned id = bus_issued;
+    bus_issued++;
+    bus_queue.push_back('{read, Base | {16'd0, offset}, wdata, resp});
+    wait (bus_done > id);
+    rdata = bus_data;
+  endtask
+
   task automatic reg_write(logic [15:0] offset, logic [31:0] data, axi_resp_e resp = RespOkay);
-    u_host.write(Base | {16'd0, offset}, data, resp);
+    logic [31:0] unused;
+    bus_access(1'b0, offset, data, resp, unused);
   endtask
 
   task automatic reg_read(logic [15:0] offset, output logic [31:0] data, input axi_resp_e resp = RespOkay);
-    u_host.read(Base | {16'd0, offset}, data, resp);
+    bus_access(1'b1, offset, 32'h0, resp, data);
+  endtask
+
+  task automatic reg_check(logic [15:0] offset, logic [31:0] expect_data, logic [31:0] mask = '1);
+    logic [31:0] data;
+    bus_access(1'b1, offset, 32'h0, RespOkay, data);
+    check((data & mask) == (expect_data & mask),
+          $sformatf("register %h reads %h, expected %h under mask %h", offset, data, expect_data, mask));
   endtask
 
   function automatic logic [31:0] job_ctrl(acq_job_t j);
@@ -478,21 +525,26 @@ module tb_acq_unit;
   endfunction
 
   task automatic stage_job(acq_job_t j);
-    reg_write(RegJobCtrl, job_ctrl(j));
-    reg_write(RegJobBlockLo, j.block[31:0]);
-    reg_write(RegJobBlockHi, {9'd0, j.block[54:32]});
-    reg_write(RegMixStep, j.mix_step);
-    reg_write(RegResampleStep, j.resample_step);
-    reg_write(RegCodeStep, j.code_step);
-    reg_write(RegDopplerStart, j.doppler_start);
-    reg_write(RegDopplerStep, j.doppler_step);
-    reg_write(RegSearch, {j.threshold[15:0], 9'd0, j.bin_count[6:0]});
-    reg_write(RegStartChip, {16'd0, j.start_chip[15:0]});
-    reg_write(RegCodeG1Taps, {2'd0, j.g1_output[13:0], 2'd0, j.g1_feedback[13:0]});
-    reg_write(RegCodeG1Init, {j.g1_restart[15:0], 2'd0, j.g1_init[13:0]});
-    reg_write(RegCodeG2Taps, {2'd0, j.g2_output[13:0], 2'd0, j.g2_feedback[13:0]});
-    reg_write(RegCodeG2Init, {j.g2_restart[15:0], 2'd0, j.g2_init[13:0]});
-    reg_write(RegCodeLength, {j.source[0], 3'd0, j.memory_base[11:0], j.length[15:0]});
+    logic [15:0] offset[15] = '{RegJobCtrl, RegJobBlockLo, RegJobBlockHi, RegMixStep, RegResampleStep, RegCodeStep,
+                                RegDopplerStart, RegDopplerStep, RegSearch, RegStartChip, RegCodeG1Taps,
+                                RegCodeG1Init, RegCodeG2Taps, RegCodeG2Init, RegCodeLength};
+    logic [31:0] value[15];
+    value[0]  = job_ctrl(j);
+    value[1]  = j.block[31:0];
+    value[2]  = {9'd0, j.block[54:32]};
+    value[3]  = j.mix_step;
+    value[4]  = j.resample_step;
+    value[5]  = j.code_step;
+    value[6]  = j.doppler_start;
+    value[7]  = j.doppler_step;
+    value[8]  = {j.threshold[15:0], 9'd0, j.bin_count[6:0]};
+    value[9]  = {16'd0, j.start_chip[15:0]};
+    value[10] = {2'd0, j.g1_output[13:0], 2'd0, j.g1_feedback[13:0]};
+    value[11] = {j.g1_restart[15:0], 2'd0, j.g1_init[13:0]};
+    value[12] = {2'd0, j.g2_output[13:0], 2'd0, j.g2_feedback[13:0]};
+    value[13] = {j.g2_restart[15:0], 2'd0, j.g2_init[13:0]};
+    value[14] = {j.source[0], 3'd0, j.memory_base[11:0], j.length[15:0]};
+    for (int k = 0; k < 15; k++) reg_write(offset[k], value[k]);
   endtask
 
   // Stage and push a job whose outcome the test expects; the record check follows in push order.
@@ -554,6 +606,7 @@ module tb_acq_unit;
 
   task automatic core_reset();
     rst_n = 1'b0;
+    results_at_reset = results_seen;
     pending.delete();
     got.delete();
     nen_acq_dpi_reset();
@@ -593,15 +646,17 @@ module tb_acq_unit;
     if ($value$plusargs("trials=%d", trials)) begin
       run_trials(trials);
     end else begin
-      case_registers();
-      case_fft_sizes();
-      case_target();
-      case_full_scale();
-      case_windowed_l5();
-      case_late();
-      case_band_reset();
-      case_queue_full();
-      case_reset_mid_job();
+      string only = "";
+      void'($value$plusargs("case=%s", only));
+      if (only == "" || only == "registers") case_registers();
+      if (only == "" || only == "sizes") case_fft_sizes();
+      if (only == "" || only == "target") case_target();
+      if (only == "" || only == "full_scale") case_full_scale();
+      if (only == "" || only == "windowed") case_windowed_l5();
+      if (only == "" || only == "late") case_late();
+      if (only == "" || only == "band_reset") case_band_reset();
+      if (only == "" || only == "queue_full") case_queue_full();
+      if (only == "" || only == "reset") case_reset_mid_job();
     end
 
     $display("checks %0d, failures %0d, records %0d, results %0d", checks, failures, records_seen, results_seen);
