@@ -7,11 +7,13 @@ import sys
 import numpy as np
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
-BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "tests", "acq_trials")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import acq_float  # noqa: E402
 
 TRIALS = int(os.environ.get("ACQ_TRIALS", "10"))
+# a long run keeps its own folder, so the slice in make test can run beside it
+BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "tests",
+                     "acq_trials" if TRIALS == 10 else f"acq_trials_{TRIALS}")
 PROCESSES = int(os.environ.get("ACQ_TRIAL_JOBS", "1"))
 AGREEMENT = 0.98
 TIMEOUT_PER_TRIAL = 600
@@ -84,14 +86,17 @@ def float_job(j, prn):
 
 
 def main():
+    # --evaluate compares the trials already written, for a look at a long run before it ends
+    evaluate_only = "--evaluate" in sys.argv[1:]
     os.makedirs(BUILD, exist_ok=True)
     out = os.path.join(BUILD, "out")
     os.makedirs(out, exist_ok=True)
-    for old in glob.glob(os.path.join(out, "*")):
-        os.remove(old)
-    binary = build()
-    if not run(binary, out):
-        return 1
+    if not evaluate_only:
+        for old in glob.glob(os.path.join(out, "*")):
+            os.remove(old)
+        binary = build()
+        if not run(binary, out):
+            return 1
 
     trials = parse(out)
     agree = 0
@@ -115,7 +120,7 @@ def main():
                                  f"decided {fixed}, float ratio {f['ratio']:.3f}, threshold "
                                  f"{job['threshold'] / 256.0:.3f}")
     count = len(trials)
-    if count != TRIALS:
+    if count == 0 or (count != TRIALS and not evaluate_only):
         print(f"{count} trial results for {TRIALS} trials")
         return 1
     for line in disagreements:

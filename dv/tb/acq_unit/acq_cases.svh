@@ -4,7 +4,7 @@
 
   function automatic int unsigned rate_step(real hz, real rate);
     real    v = hz / rate * 4294967296.0;
-    longint s = longint'(v < 0 ? v - 0.5 : v + 0.5);
+    longint s = longint'(v);  // nearest, ties away from zero
     return int'(s);
   endfunction
 

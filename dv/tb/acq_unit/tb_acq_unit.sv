@@ -575,7 +575,7 @@ module tb_acq_unit;
     j.log2_points = log2_points;
     j.coherent = 1;
     j.noncoherent = 1;
-    j.resample_step = int'(points_per_sample * 4294967296.0 + 0.5);
+    j.resample_step = int'(longint'(points_per_sample * 4294967296.0));
     j.requant_shift = (log2_points == 13) ? 3 : 4;
     j.g1_feedback = 32'h204;
     j.g1_output = 32'h200;
@@ -584,7 +584,7 @@ module tb_acq_unit;
     j.g2_output = (1 << (select[prn-1][0] - 1)) | (1 << (select[prn-1][1] - 1));
     j.g2_init = 32'h3FF;
     j.length = 1023;
-    j.code_step = int'(1.023e6 / (real'(1 << log2_points) * 1000.0) * 4294967296.0 + 0.5);
+    j.code_step = int'(longint'(1.023e6 / (real'(1 << log2_points) * 1000.0) * 4294967296.0));
     j.bin_count = 1;
     j.threshold = 768;
     return j;
@@ -592,7 +592,7 @@ module tb_acq_unit;
 
   function automatic int unsigned hz_step(real hz, int log2_points);
     real v = hz / (real'(1 << log2_points) * 1000.0) * 4294967296.0;
-    longint s = longint'(v < 0 ? v - 0.5 : v + 0.5);
+    longint s = longint'(v);  // nearest, ties away from zero
     return int'(s);
   endfunction
 
