@@ -479,6 +479,8 @@
     u_host.delay_max = 0;
     reg_check(RegStatus, 32'h0, 32'h0000_FF3F);
     u_host.delay_max = 3;
+    check(first_request_at == released_at,
+          $sformatf("first read after the reset in cycle %0d, reset left in %0d", first_request_at, released_at));
     reg_check(RegJobsDone, 32'h0);
     reg_check(RegIrqStatus, 32'h0, 32'h3);
     repeat (2000) @(posedge clk);

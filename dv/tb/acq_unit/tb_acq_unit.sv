@@ -156,6 +156,20 @@ module tb_acq_unit;
     if (cycle > watchdog_limit) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+  // first cycle after a reset with a register request up
+  longint released_at = -1;
+  longint first_request_at = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      released_at <= -1;
+      first_request_at <= -1;
+    end else begin
+      if (released_at < 0) released_at <= cycle;
+      if (first_request_at < 0 && (axil_req.ar_valid || axil_req.aw_valid)) first_request_at <= cycle;
+    end
+  end
+
   // ==========================================================================
   // RING WRITERS
   // ==========================================================================
