@@ -236,7 +236,7 @@ The staging registers are read-write and reset to 0. A push copies them into the
      - ``STATUS``
      - RO
      - 2:0 jobs queued (not counting the running one), 3 a job is running, 5:4 phase (0 idle, 1 waiting for its
-       block, 2 capturing, 3 searching or writing its records), 15:8 tag of the running job
+       block, 2 capturing, 3 searching or writing its records), 15:8 tag of the running job (0 when idle)
    * - 0x048
      - ``JOBS_DONE``
      - RO
@@ -693,12 +693,13 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        job with no snapshot, and a core reset in mid-job with a read in the first cycle after it.
      - passes, 579 checks
    * - ``acq_search``
-     - Nine jobs on a synthetic C/A signal in noise, every record compared bit for bit: the target case captured
+     - Eleven jobs on a synthetic C/A signal in noise, every record compared bit for bit: the target case captured
        through a ring port model with mixing and resampling; reuse jobs at N = 1,024 (2 x 2 sums), 4,096 in half
        mode with start chip 700, and 8,192 with two coherent blocks on a memory code read through a code RAM model;
        a capture of the next block with a negative mix step; a late capture; a band reset of a running capture
-       and of a waiting one; a reuse job after the band reset (NoSnapshot). Random ready on the record port and the
-       code RAM.
-     - passes, 20 records. Target case 848,394 search cycles.
+       and of a waiting one; a reuse job after the band reset (NoSnapshot); a full-scale capture of 32,768 points
+       searched at N = 8,192 all coherent (peak 0.92 x 2^37) and all non-coherent. Random ready on the record
+       port and the code RAM.
+     - passes, 24 records. Target case 848,394 search cycles.
 
 Not run for this unit: synthesis and timing, and the 500-trial decision comparison with a floating-point search.
