@@ -145,8 +145,8 @@ Notch filters
 
 Two identical adaptive complex notches run in cascade, notch 0 first. Each is a pole-zero notch
 ``(1 - z w^-1) / (1 - k z w^-1)`` in the delay operator ``w^-1``, with the pole radius ``k = 1 - 2^-pole_shift`` and
-the zero ``z`` adapted by a delayed LMS step that minimizes the output power. All values are complex pairs of
-integers, the multiply is the usual complex product, and ``conj`` negates the imaginary part.
+the zero ``z`` adapted by a delayed, normalized LMS step that minimizes the output power. All values are complex pairs
+of integers, the multiply is the usual complex product, and ``conj`` negates the imaginary part.
 
 .. list-table::
    :header-rows: 1
@@ -166,30 +166,78 @@ integers, the multiply is the usual complex product, and ``conj`` negates the im
    * - ``P``
      - 34
      - weight increment waiting to be applied
+   * - ``S_in``, ``S_out``, ``c``
+     - 29, 29, 12 (per notch)
+     - magnitude sums and sample count of the current suppression window
+   * - ``converged``
+     - 1 (per notch)
+     - result of the last complete window
 
 For each processed sample ``x`` (Q4), in this order, every right-hand side using the values from before the sample:
 
 .. code-block:: none
 
+   s  = min(max(step_shift, 3), 10)
    z  = W >> 16                                    # per rail
    p  = (z * F1) >> 14                             # per rail, after the complex product
    t  = p >> pole_shift                            # per rail
    y  = sat(x - t, 16)                             # per rail
    f  = sat(x + p - t, 16)                         # per rail
    g  = GY * conj(GX)                              # gradient of the previous processed sample
-   W  = sat(W + P, 32)                             # per rail, increment of the sample before that
-   P  = (g * 2^16) >> step_shift                   # per rail
+   e  = max(floor(log2(abs(GX_i) + abs(GX_q))), 4) # 4 when the sum is below 32
+   out = z_i * z_i + z_q * z_q > 2^28 + (2^28 >> pole_shift)
+   W  = out ? W - (W >> 4) : sat(W + P, 32)        # per rail, increment of the sample before that
+   P  = (g * 2^26) >> (s + 2 e)                    # per rail
    GY = y;  GX = F1;  F1 = f
    output y
 
 ``P`` is written here as the exact shifted value. Because ``|W| < 2^31``, any ``P`` outside ``[-2^32, 2^32]`` leads to
 the same saturated ``W`` as its clamp to that range, and the hardware keeps the clamped value. The gradient of a sample
 reaches ``W`` two processed samples later, so the weight used for sample ``n`` has seen gradients up to sample
-``n - 3``. The effective step is ``2^(-6 - step_shift)`` per squared input step. The readable frequency estimate is
-``z`` (``status.notch_z``), and the interference frequency is ``atan2(z_q, z_i) / 2 pi`` times the sample rate.
+``n - 3``.
+
+The step is normalized by the power of the regressor ``GX``, rounded down to a power of two through ``e``, so the loop
+gain no longer grows with the input level. Near convergence the gain per sample lies between ``2^(-5 - s)`` and
+``2^(-2 - s)``, well below the limit of about 0.44 that the delay of three samples sets. Below ``s = 3`` the weight
+noise on a noisy input grows large enough to amplify it at the larger pole shifts, so values of ``step_shift`` below 3
+act as 3. Values above 10 act as 10, which keeps the convergence time within the bound given below. The zero is kept near the unit disk because the pole ``k z`` leaves the
+unit circle once ``|z|`` exceeds ``1 / k``. While ``|z|^2`` exceeds ``1 + 2^-pole_shift`` the pending increment is
+dropped and the weight leaks back by 1/16 per sample.
+
+The readable frequency estimate is ``z`` (``status.notch_z``), and the interference frequency is
+``atan2(z_q, z_i) / 2 pi`` times the sample rate. ``status.notch_w`` carries ``W``.
+
+Each notch also measures its own suppression over windows of 4,096 processed samples. ``S_in`` adds
+``abs(x_i) + abs(x_q)`` of every processed input and ``S_out`` adds ``abs(y_i) + abs(y_q)`` of its output. When the
+sample that completes a window has been added, ``converged`` becomes ``2 S_out <= S_in`` and both sums and ``c``
+restart from zero. The flag (``status.notch_converged``) therefore says that the notch removed at least half the
+magnitude of its input over the last window, which a strong tone gives and noise alone does not.
 
 A notch processes a sample only when it is enabled and the sample is valid and not blanked. Other samples pass
 unchanged. While a notch is disabled its whole state is zero, so enabling it starts from ``z = 0``.
+
+Convergence
+~~~~~~~~~~~
+
+With a CW tone at least 10 dB above the rest of its input, up to full scale, at any frequency and any pole shift, the
+converged flag is set within ``2^(s + 7) + 8192`` processed samples of the notch being enabled and stays set. That is
+9,216 samples at ``s = 3`` and 139,264 samples (2.9 ms) at ``s = 10``. A tone below that level is still removed, but
+it may not set the flag. The bound is checked by ``fe_notch``, which runs every value of ``step_shift`` on the notch
+alone, bit-exact against the C model:
+
+* a full-scale tone (amplitude 7.5 input steps, noise 0.3 steps per rail) must set the flag within the bound, reach
+  the tone's frequency within 0.002 cycles per sample and suppress the tone by 20 dB,
+* a weak tone (amplitude 1.2 steps, noise 0.5 steps) must be suppressed by 10 dB at its frequency within 0.01 cycles
+  per sample,
+* neither may saturate ``W``, and no window of 4,096 samples may leave the notch with more than 1.15 times its input
+  power. The same holds for noise alone of 6 steps per rail at pole shifts 0 and 7.
+
+The runs use pole shift 3, with the fastest and slowest steps also at pole shifts 0 and 7.
+
+A pole-zero notch only senses interference near its own zero, so a notch that sits on a tone does not move to a
+distant one when the tone disappears from its input. Against two tones, notch 1 should therefore be given a larger
+``step_shift`` than notch 0 (``fe_dsp`` uses 4 and 9). Notch 0 then takes the stronger tone before notch 1 has moved
+far, and notch 1 adapts to what is left.
 
 Requantizer
 ~~~~~~~~~~~
@@ -252,7 +300,7 @@ enable changes starts or stops as described above. Other state carries over.
      - pole radius ``1 - 2^-pole_shift``, 0 gives a zero-only notch
    * - ``notch[j].step_shift``
      - 5
-     - LMS step ``2^(-6 - step_shift)``
+     - normalized LMS step, 3 to 10 in effect (see Notch filters)
    * - ``gain``
      - 8
      - unsigned, units of 1/32
@@ -292,6 +340,15 @@ Status
    * - ``notch_z[j]``
      - 2 x 16
      - zero of notch j, Q14, rail I in the low half
+   * - ``notch_w[j]``
+     - 2 x 32
+     - weight of notch j, 2^-30, rail I in the low half
+   * - ``notch_converged``
+     - 2
+     - converged flag of each notch, bit j for notch j
+   * - ``gain``
+     - 8
+     - requantizer gain in use, the one adopted with the last settings
    * - ``agc_windows``
      - 16
      - windows published
@@ -331,8 +388,8 @@ Pipeline
 
 Every stage accepts a sample every four core cycles, and the sequencer issues at most one every four, so the front
 end keeps up with a sample clock 100 ppm fast (one sample per 7.9992 cycles) with half its capacity spare. Each notch
-shares two 16 x 16 multipliers over its four cycles, and the weight loop closes in four cycles, which is why the
-gradient is delayed. A sample leaves on ``out_o`` 23 cycles after the cycle in which it was popped.
+shares two 16 x 16 multipliers over its four cycles for the filter and the gradient, has two more for ``|z|^2``, and
+closes its weight loop in four cycles, which is why the gradient is delayed. A sample leaves on ``out_o`` 23 cycles after the cycle in which it was popped.
 
 Ports
 -----

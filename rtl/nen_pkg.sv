@@ -680,6 +680,8 @@ package nen_pkg;
   localparam int unsigned FeBlankWidth = 16;
   localparam int unsigned FePoleShiftWidth = 3;
   localparam int unsigned FeStepShiftWidth = 5;
+  localparam int unsigned FeStepShiftMin = 3;  // smaller settings act as this one
+  localparam int unsigned FeStepShiftMax = 10;  // larger settings act as this one
   localparam int unsigned FeGainWidth = 8;  // 1/32
   localparam int unsigned AgcCountWidth = 24;
   localparam int unsigned AgcBins = 8;
@@ -711,6 +713,11 @@ package nen_pkg;
     logic signed [FeZeroWidth-1:0] i;
   } notch_zero_t;
 
+  typedef struct packed {
+    logic signed [FeWeightWidth-1:0] q;
+    logic signed [FeWeightWidth-1:0] i;
+  } notch_weight_t;
+
   // one popped entry between the front-end stages
   typedef struct packed {
     logic                          rf_valid;  // low is a gap
@@ -731,6 +738,9 @@ package nen_pkg;
     logic [FeCountWidth-1:0]       blanked;
     logic [15:0]                   restarts;
     notch_zero_t [FeNotches-1:0]   notch_z;
+    notch_weight_t [FeNotches-1:0] notch_w;
+    logic [FeNotches-1:0]          notch_converged;
+    logic [FeGainWidth-1:0]        gain;           // requantizer gain in use
     logic [15:0]                   agc_windows;
     agc_count_t [1:0][AgcBins-1:0] agc_bins;       // [rail][bin], rail 0 is I
   } fe_status_t;

@@ -61,7 +61,20 @@ static void adopt(nen_fe_t *fe, uint64_t index) {
   if (!fe->cfg.dc_enable) fe->dc[0] = fe->dc[1] = 0;
 }
 
-static void notch_run(nen_fe_notch_t *n, const nen_fe_notch_cfg_t *c, int64_t x[2]) {
+static int floor_log2(uint64_t a) {
+  int e = -1;
+  while (a) {
+    e++;
+    a >>= 1;
+  }
+  return e;
+}
+
+/* one processed sample of a notch; x is replaced by the notch output */
+void nen_fe_notch_step(nen_fe_notch_t *n, const nen_fe_notch_cfg_t *c, int64_t x[2]) {
+  unsigned step = c->step_shift > NEN_FE_STEP_SHIFT_MAX   ? NEN_FE_STEP_SHIFT_MAX
+                  : c->step_shift < NEN_FE_STEP_SHIFT_MIN ? NEN_FE_STEP_SHIFT_MIN
+                                                          : c->step_shift;
   int64_t z[2] = {shr(n->W[0], 16), shr(n->W[1], 16)};
   int64_t p[2] = {shr(z[0] * n->F1[0] - z[1] * n->F1[1], 14), shr(z[0] * n->F1[1] + z[1] * n->F1[0], 14)};
   int64_t t[2] = {shr(p[0], c->pole_shift), shr(p[1], c->pole_shift)};
@@ -71,17 +84,31 @@ static void notch_run(nen_fe_notch_t *n, const nen_fe_notch_cfg_t *c, int64_t x[
     f[r] = sat(x[r] + p[r] - t[r], 16);
   }
   int64_t g[2] = {n->GY[0] * n->GX[0] + n->GY[1] * n->GX[1], n->GY[1] * n->GX[0] - n->GY[0] * n->GX[1]};
+  int e = floor_log2((uint64_t)(iabs(n->GX[0]) + iabs(n->GX[1])));
+  if (e < NEN_FE_NORM_MIN) e = NEN_FE_NORM_MIN;
+  int outside = z[0] * z[0] + z[1] * z[1] > (1ll << 28) + (1ll << (28 - c->pole_shift));
   for (int r = 0; r < 2; r++) {
-    n->W[r] = sat(n->W[r] + n->P[r], 32);
-    int64_t inc = shr(g[r] * 65536, c->step_shift);
+    n->W[r] = outside ? n->W[r] - shr(n->W[r], NEN_FE_LEAK_SHIFT) : sat(n->W[r] + n->P[r], 32);
+    int64_t inc = shr(g[r] * (1ll << NEN_FE_NORM_SCALE), (int)step + 2 * e);
     if (inc > (1ll << 32)) inc = 1ll << 32;
     if (inc < -(1ll << 32)) inc = -(1ll << 32);
     n->P[r] = inc;
     n->GY[r] = y[r];
     n->GX[r] = n->F1[r];
     n->F1[r] = f[r];
-    x[r] = y[r];
   }
+
+  /* suppression window */
+  n->in_sum += (uint64_t)(iabs(x[0]) + iabs(x[1]));
+  n->out_sum += (uint64_t)(iabs(y[0]) + iabs(y[1]));
+  if (++n->window_count == NEN_FE_NOTCH_WINDOW) {
+    n->converged = 2 * n->out_sum <= n->in_sum;
+    n->in_sum = 0;
+    n->out_sum = 0;
+    n->window_count = 0;
+  }
+  x[0] = y[0];
+  x[1] = y[1];
 }
 
 static void emit(nen_fe_t *fe, nen_fe_emit_fn fn, void *user, uint64_t index, uint8_t sample, int gap, int overflow,
@@ -134,7 +161,7 @@ static uint8_t process(nen_fe_t *fe, int xi, int xq, int *blanked_out) {
   if (blanked) return 0;
 
   for (int j = 0; j < NEN_FE_NOTCHES; j++)
-    if (c->notch[j].enable) notch_run(&fe->notch[j], &c->notch[j], y);
+    if (c->notch[j].enable) nen_fe_notch_step(&fe->notch[j], &c->notch[j], y);
 
   int out[2];
   for (int r = 0; r < 2; r++) out[r] = (int)sat(shr(y[r] * c->gain + 256, 9), 4);

@@ -9,6 +9,12 @@ extern "C" {
 
 #define NEN_FE_NOTCHES 2
 #define NEN_AGC_BINS 8
+#define NEN_FE_STEP_SHIFT_MIN 3u   /* smaller settings act as this one */
+#define NEN_FE_STEP_SHIFT_MAX 10u  /* larger settings act as this one */
+#define NEN_FE_NORM_MIN 4          /* smallest normalization exponent */
+#define NEN_FE_NORM_SCALE 26       /* increment scale before the normalizing shift */
+#define NEN_FE_LEAK_SHIFT 4         /* weight leak while the zero lies outside the unit circle */
+#define NEN_FE_NOTCH_WINDOW 4096u  /* processed samples per suppression window */
 
 typedef struct {
   unsigned enable;
@@ -33,6 +39,10 @@ typedef struct {
   int64_t GY[2];
   int64_t GX[2];
   int64_t P[2];
+  uint64_t in_sum;     /* abs(I) + abs(Q) of the inputs of this window */
+  uint64_t out_sum;    /* and of the outputs */
+  uint32_t window_count;
+  int converged;
 } nen_fe_notch_t;
 
 typedef struct {
@@ -74,6 +84,7 @@ void nen_fe_init(nen_fe_t *fe);
 void nen_fe_reset(nen_fe_t *fe, int band_reset);
 void nen_fe_commit(nen_fe_t *fe, const nen_fe_cfg_t *cfg);
 void nen_fe_entry(nen_fe_t *fe, uint64_t index, int valid, int i, int q, nen_fe_emit_fn fn, void *user);
+void nen_fe_notch_step(nen_fe_notch_t *n, const nen_fe_notch_cfg_t *c, int64_t x[2]);
 void nen_fe_notch_z(const nen_fe_t *fe, int j, int *zi, int *zq);
 
 #ifdef __cplusplus

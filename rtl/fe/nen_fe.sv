@@ -145,6 +145,9 @@ module nen_fe
   logic notch_valid[FeNotches+1];
   fe_token_t notch_token[FeNotches+1];
   notch_zero_t notch_zero[FeNotches];
+  notch_weight_t notch_weight[FeNotches];
+  logic [FeNotches-1:0] notch_converged;
+  logic [FeGainWidth-1:0] active_gain;
 
   nen_fe_dc u_dc (
       .clk_i            (clk_i),
@@ -172,7 +175,9 @@ module nen_fe
         .cfg_i      (cfg_staged.notch[n]),
         .out_valid_o(notch_valid[n+1]),
         .out_token_o(notch_token[n+1]),
-        .zero_o     (notch_zero[n])
+        .zero_o     (notch_zero[n]),
+        .weight_o   (notch_weight[n]),
+        .converged_o(notch_converged[n])
     );
   end
 
@@ -186,7 +191,8 @@ module nen_fe
       .out_sample_o  (done_sample),
       .out_rf_valid_o(done_rf_valid),
       .out_blanked_o (done_blanked),
-      .out_cfg_load_o(done_cfg_load)
+      .out_cfg_load_o(done_cfg_load),
+      .gain_o        (active_gain)
   );
 
   // HISTOGRAMS
@@ -279,20 +285,23 @@ module nen_fe
   assign time_lost_o  = time_lost_q;
 
   always_comb begin
-    status_o               = '0;
-    status_o.band_gen      = band_gen_q;
-    status_o.discontinuity = discontinuity_q;
-    status_o.cfg_pending   = cfg_pending;
-    status_o.cfg_index     = cfg_index;
-    status_o.dropped       = dropped_q;
-    status_o.gaps          = gaps_q;
-    status_o.overflows     = overflows_q;
-    status_o.blanked       = blanked_q;
-    status_o.restarts      = restarts_q;
-    status_o.agc_windows   = agc_windows;
-    status_o.agc_bins      = agc_bins;
+    status_o                 = '0;
+    status_o.band_gen        = band_gen_q;
+    status_o.discontinuity   = discontinuity_q;
+    status_o.cfg_pending     = cfg_pending;
+    status_o.cfg_index       = cfg_index;
+    status_o.dropped         = dropped_q;
+    status_o.gaps            = gaps_q;
+    status_o.overflows       = overflows_q;
+    status_o.blanked         = blanked_q;
+    status_o.restarts        = restarts_q;
+    status_o.agc_windows     = agc_windows;
+    status_o.agc_bins        = agc_bins;
+    status_o.notch_converged = notch_converged;
+    status_o.gain            = active_gain;
     for (int n = 0; n < int'(FeNotches); n++) begin
       status_o.notch_z[n] = notch_zero[n];
+      status_o.notch_w[n] = notch_weight[n];
     end
   end
 

@@ -11,7 +11,8 @@ module nen_fe_requant
     output sample_t                     out_sample_o,
     output logic                        out_rf_valid_o,
     output logic                        out_blanked_o,
-    output logic                        out_cfg_load_o
+    output logic                        out_cfg_load_o,
+    output logic      [FeGainWidth-1:0] gain_o           // setting in use
 );
 
   localparam int unsigned ScaledWidth = FeDataWidth + FeGainWidth + 1;
@@ -91,6 +92,7 @@ module nen_fe_requant
   assign out_rf_valid_o = rf_valid_q;
   assign out_blanked_o  = blanked_q;
   assign out_cfg_load_o = cfg_load_q;
+  assign gain_o         = gain_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -184,7 +184,7 @@ module tb_fe_dsp;
     c.blank_enable = 1'b1;
     c.blank_threshold = 16'd200;
     c.blank_hold = 16'd8;
-    c.notch[0] = '{enable: 1'b1, pole_shift: 3'd4, step_shift: 5'd9};
+    c.notch[0] = '{enable: 1'b1, pole_shift: 3'd4, step_shift: 5'd4};
     c.notch[1] = '{enable: 1'b1, pole_shift: 3'd4, step_shift: 5'd9};
     c.gain = 8'd40;
     c.agc_window = 24'd4096;
@@ -201,7 +201,7 @@ module tb_fe_dsp;
 
     // change settings mid-stream at about a third of the run
     wait (last_out > Samples / 3);
-    c.notch[1].step_shift = 5'd11;
+    c.notch[1].step_shift = 5'd10;
     c.blank_hold = 16'd3;
     c.agc_window = 24'd1000;
     commit(c);
