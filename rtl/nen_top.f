@@ -45,6 +45,7 @@ rtl/regs/nen_regs_axil.sv
 rtl/regs/nen_regs.sv
 rtl/regs/nen_regs_chan_gen.sv
 rtl/regs/nen_regs_chan_band.sv
+rtl/regs/nen_regs_chan_stage.sv
 rtl/regs/nen_regs_chan.sv
 rtl/top/nen_axil_demux.sv
 rtl/top/nen_band.sv

@@ -65,44 +65,11 @@ module nen_regs_chan
   // ==========================================================================
   // REGISTER MAP
   // ==========================================================================
-  // channel staging and commit
-  localparam addr_t RegChCode = 16'h0200;
-  localparam addr_t RegChG1Taps = 16'h0204;
-  localparam addr_t RegChG1Init = 16'h0208;
-  localparam addr_t RegChG2Taps = 16'h020C;
-  localparam addr_t RegChG2Init = 16'h0210;
-  localparam addr_t RegChCodeBase = 16'h0214;
-  localparam addr_t RegChSecondary = 16'h0218;
-  localparam addr_t RegChTap01 = 16'h021C;
-  localparam addr_t RegChTap23 = 16'h0220;
-  localparam addr_t RegChTap45 = 16'h0224;
-  localparam addr_t RegChMode = 16'h0228;
-  localparam addr_t RegChFirstDump = 16'h022C;
-  localparam addr_t RegChCarrStep = 16'h0230;
-  localparam addr_t RegChCarrPhase = 16'h0234;
-  localparam addr_t RegChCodeStepLo = 16'h0238;
-  localparam addr_t RegChCodeStepHi = 16'h023C;
-  localparam addr_t RegChCodeFracLo = 16'h0240;
-  localparam addr_t RegChCodeFracHi = 16'h0244;
-  localparam addr_t RegChCodeChip = 16'h0248;
-  localparam addr_t RegChStartLo = 16'h024C;
-  localparam addr_t RegChStartHi = 16'h0250;
-  localparam addr_t RegChGenG1 = 16'h0254;
-  localparam addr_t RegChGenG2 = 16'h0258;
-  localparam addr_t RegChGenChip = 16'h025C;
+  // channel commit
   localparam addr_t RegChCommit = 16'h0260;
   localparam addr_t RegChCommitStatus = 16'h0264;
 
-  // loop coefficient staging
-  localparam addr_t RegLoopFlags = 16'h0280;
-  localparam addr_t RegLoopPllProp = 16'h0284;
-  localparam addr_t RegLoopPllVel = 16'h0288;
-  localparam addr_t RegLoopPllAcc = 16'h028C;
-  localparam addr_t RegLoopFllVel = 16'h0290;
-  localparam addr_t RegLoopFllAcc = 16'h0294;
-  localparam addr_t RegLoopDllProp = 16'h0298;
-  localparam addr_t RegLoopDllVel = 16'h029C;
-  localparam addr_t RegLoopCodeAid = 16'h02A0;
+  // loop coefficient writes
   localparam addr_t RegLoopWrite = 16'h02A4;
   localparam addr_t RegLoopStatus = 16'h02A8;
   localparam addr_t RegLoopStale = 16'h02AC;
@@ -119,21 +86,6 @@ module nen_regs_chan
   localparam int unsigned IntOverrun = 2;  // one per band
   localparam int unsigned IntStale = 4;
   localparam int unsigned IntCommitDone = 5;
-
-  function automatic word_t gain_word(loop_gain_t gain);
-    return word_t'({gain.shift, gain.mant});
-  endfunction
-
-  function automatic loop_gain_t word_gain(logic [LoopShiftWidth+LoopMantWidth-1:0] value);
-    loop_gain_t gain;
-    gain.mant  = value[LoopMantWidth-1:0];
-    gain.shift = value[LoopMantWidth+:LoopShiftWidth];
-    return gain;
-  endfunction
-
-  function automatic logic [15:0] tap_half(tap_offset_t offset);
-    return {6'b0, offset};
-  endfunction
 
   function automatic lane_index_t lane_of(channel_t channel);
     lane_index_t lane;
@@ -199,6 +151,8 @@ module nen_regs_chan
   // ==========================================================================
   chan_cfg_t                   stage_q;
   loop_coef_t                  coef_stage_q;
+  word_t                       stage_rdata;
+  logic                        stage_hit;
   word_t                       code_low_q;
   word_t                       stale_count_q;
   logic       [IntSources-1:0] int_status_q;
@@ -247,34 +201,12 @@ module nen_regs_chan
       action    = band_action[band_index];
     end else if (code_window) begin
       writable = 1'b1;  // answered through the RAM
+    end else if (stage_hit) begin
+      read_word = stage_rdata;
+      writable  = 1'b1;
     end else begin
       writable = 1'b1;
       unique case (req_addr)
-        RegChCode: read_word = {stage_q.code.length, 15'b0, stage_q.code.source};
-        RegChG1Taps: read_word = {2'b0, stage_q.code.g1_output, 2'b0, stage_q.code.g1_feedback};
-        RegChG1Init: read_word = {stage_q.code.g1_restart, 2'b0, stage_q.code.g1_init};
-        RegChG2Taps: read_word = {2'b0, stage_q.code.g2_output, 2'b0, stage_q.code.g2_feedback};
-        RegChG2Init: read_word = {stage_q.code.g2_restart, 2'b0, stage_q.code.g2_init};
-        RegChCodeBase:
-        read_word = {4'b0, stage_q.code.secondary_base, 4'b0, stage_q.code.memory_base};
-        RegChSecondary: read_word = {stage_q.code.subcarrier, stage_q.code.secondary_length};
-        RegChTap01: read_word = {tap_half(stage_q.tap_offset[1]), tap_half(stage_q.tap_offset[0])};
-        RegChTap23: read_word = {tap_half(stage_q.tap_offset[3]), tap_half(stage_q.tap_offset[2])};
-        RegChTap45: read_word = {tap_half(stage_q.tap_offset[5]), tap_half(stage_q.tap_offset[4])};
-        RegChMode: read_word = word_t'({stage_q.int_periods, 6'b0, stage_q.mode});
-        RegChFirstDump: read_word = stage_q.first_dump_epoch;
-        RegChCarrStep: read_word = stage_q.carr_step;
-        RegChCarrPhase: read_word = stage_q.carr_phase;
-        RegChCodeStepLo: read_word = stage_q.code_step[31:0];
-        RegChCodeStepHi: read_word = word_t'(stage_q.code_step[CodeFracWidth-1:32]);
-        RegChCodeFracLo: read_word = stage_q.code_frac[31:0];
-        RegChCodeFracHi: read_word = word_t'(stage_q.code_frac[CodeFracWidth-1:32]);
-        RegChCodeChip: read_word = {stage_q.secondary_index, stage_q.code_chip};
-        RegChStartLo: read_word = stage_q.start_block[31:0];
-        RegChStartHi: read_word = word_t'(stage_q.start_block[BlockNumWidth-1:32]);
-        RegChGenG1: read_word = {stage_q.code_state.g1_count, 2'b0, stage_q.code_state.g1_state};
-        RegChGenG2: read_word = {stage_q.code_state.g2_count, 2'b0, stage_q.code_state.g2_state};
-        RegChGenChip: read_word = {stage_q.code_state.secondary_index, stage_q.code_state.chip};
         RegChCommit, RegLoopWrite: begin
           readable = 1'b0;
           writable = 1'b0;
@@ -286,15 +218,6 @@ module nen_regs_chan
           });
           writable = 1'b0;
         end
-        RegLoopFlags: read_word = word_t'(coef_stage_q.fll_four_quadrant);
-        RegLoopPllProp: read_word = gain_word(coef_stage_q.pll_prop);
-        RegLoopPllVel: read_word = gain_word(coef_stage_q.pll_vel);
-        RegLoopPllAcc: read_word = gain_word(coef_stage_q.pll_acc);
-        RegLoopFllVel: read_word = gain_word(coef_stage_q.fll_vel);
-        RegLoopFllAcc: read_word = gain_word(coef_stage_q.fll_acc);
-        RegLoopDllProp: read_word = gain_word(coef_stage_q.dll_prop);
-        RegLoopDllVel: read_word = gain_word(coef_stage_q.dll_vel);
-        RegLoopCodeAid: read_word = gain_word(coef_stage_q.code_aid);
         RegLoopStatus: begin
           read_word = word_t'({coef_q.channel, 7'b0, coef_valid_q});
           writable  = 1'b0;
@@ -406,103 +329,19 @@ module nen_regs_chan
   end
 
   // CHANNEL AND LOOP STAGING
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_q      <= '0;
-      stage_q.code <= CodeCfgGpsCa;
-      coef_stage_q <= '0;
-    end else if (do_write && !band_page) begin
-      unique case (req_addr)
-        RegChCode: begin
-          stage_q.code.source <= code_source_e'(req_wdata[0]);
-          stage_q.code.length <= req_wdata[31:16];
-        end
-        RegChG1Taps: begin
-          stage_q.code.g1_feedback <= req_wdata[LfsrWidth-1:0];
-          stage_q.code.g1_output   <= req_wdata[16+:LfsrWidth];
-        end
-        RegChG1Init: begin
-          stage_q.code.g1_init    <= req_wdata[LfsrWidth-1:0];
-          stage_q.code.g1_restart <= req_wdata[31:16];
-        end
-        RegChG2Taps: begin
-          stage_q.code.g2_feedback <= req_wdata[LfsrWidth-1:0];
-          stage_q.code.g2_output   <= req_wdata[16+:LfsrWidth];
-        end
-        RegChG2Init: begin
-          stage_q.code.g2_init    <= req_wdata[LfsrWidth-1:0];
-          stage_q.code.g2_restart <= req_wdata[31:16];
-        end
-        RegChCodeBase: begin
-          stage_q.code.memory_base    <= req_wdata[CodeRamAddrWidth-1:0];
-          stage_q.code.secondary_base <= req_wdata[16+:CodeRamAddrWidth];
-        end
-        RegChSecondary: begin
-          stage_q.code.secondary_length <= req_wdata[15:0];
-          stage_q.code.subcarrier       <= req_wdata[31:16];
-        end
-        RegChTap01: begin
-          stage_q.tap_offset[0] <= req_wdata[TapOffsetWidth-1:0];
-          stage_q.tap_offset[1] <= req_wdata[16+:TapOffsetWidth];
-        end
-        RegChTap23: begin
-          stage_q.tap_offset[2] <= req_wdata[TapOffsetWidth-1:0];
-          stage_q.tap_offset[3] <= req_wdata[16+:TapOffsetWidth];
-        end
-        RegChTap45: begin
-          stage_q.tap_offset[4] <= req_wdata[TapOffsetWidth-1:0];
-          stage_q.tap_offset[5] <= req_wdata[16+:TapOffsetWidth];
-        end
-        RegChMode: begin
-          stage_q.mode        <= chan_mode_e'(req_wdata[1:0]);
-          stage_q.int_periods <= req_wdata[8+:IntPeriodsWidth];
-        end
-        RegChFirstDump: stage_q.first_dump_epoch <= req_wdata;
-        RegChCarrStep: stage_q.carr_step <= req_wdata;
-        RegChCarrPhase: stage_q.carr_phase <= req_wdata;
-        RegChCodeStepLo: stage_q.code_step[31:0] <= req_wdata;
-        RegChCodeStepHi: stage_q.code_step[CodeFracWidth-1:32] <= req_wdata[CodeFracWidth-33:0];
-        RegChCodeFracLo: stage_q.code_frac[31:0] <= req_wdata;
-        RegChCodeFracHi: stage_q.code_frac[CodeFracWidth-1:32] <= req_wdata[CodeFracWidth-33:0];
-        RegChCodeChip: begin
-          stage_q.code_chip       <= req_wdata[15:0];
-          stage_q.secondary_index <= req_wdata[31:16];
-        end
-        RegChStartLo: stage_q.start_block[31:0] <= req_wdata;
-        RegChStartHi: stage_q.start_block[BlockNumWidth-1:32] <= req_wdata[BlockNumWidth-33:0];
-        RegChGenG1: begin
-          stage_q.code_state.g1_state <= req_wdata[LfsrWidth-1:0];
-          stage_q.code_state.g1_count <= req_wdata[31:16];
-        end
-        RegChGenG2: begin
-          stage_q.code_state.g2_state <= req_wdata[LfsrWidth-1:0];
-          stage_q.code_state.g2_count <= req_wdata[31:16];
-        end
-        RegChGenChip: begin
-          stage_q.code_state.chip            <= req_wdata[15:0];
-          stage_q.code_state.secondary_index <= req_wdata[31:16];
-        end
-        RegLoopFlags: coef_stage_q.fll_four_quadrant <= req_wdata[0];
-        RegLoopPllProp:
-        coef_stage_q.pll_prop <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopPllVel:
-        coef_stage_q.pll_vel <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopPllAcc:
-        coef_stage_q.pll_acc <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopFllVel:
-        coef_stage_q.fll_vel <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopFllAcc:
-        coef_stage_q.fll_acc <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopDllProp:
-        coef_stage_q.dll_prop <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopDllVel:
-        coef_stage_q.dll_vel <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        RegLoopCodeAid:
-        coef_stage_q.code_aid <= word_gain(req_wdata[LoopShiftWidth+LoopMantWidth-1:0]);
-        default: ;
-      endcase
-    end
-  end
+  nen_regs_chan_stage #(
+      .ADDR_WIDTH(AddrWidth)
+  ) u_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (req_addr),
+      .write_i     (do_write && !band_page && stage_hit),
+      .wdata_i     (req_wdata),
+      .rdata_o     (stage_rdata),
+      .hit_o       (stage_hit),
+      .stage_o     (stage_q),
+      .coef_stage_o(coef_stage_q)
+  );
 
   // ==========================================================================
   // CHANNEL COMMIT
