@@ -1,10 +1,13 @@
 Registers and interrupts
 ========================
 
-``nen_regs`` decodes the AXI4-Lite slave for the time base, PPS, events, epochs, record rings and the NCO command
-queue, and collects their interrupt sources. Every register is one aligned 32-bit word. The C header ``sw/nen_regs.h``
-carries the same map with each register's offset, access type, reset value and writable bits, and a test reads every
-entry of it over the bus.
+The host reaches the block through two register blocks on one AXI4-Lite slave. ``nen_regs`` at 0x0_0000 holds the time
+base, PPS, events, epochs, record rings and the NCO command queue, and collects their interrupt sources.
+``nen_regs_chan`` at 0x1_0000 holds the front ends, the channel staging and commit, the loop coefficients and the
+memory-code window. Every register is one aligned 32-bit word. The C headers ``sw/nen_regs.h`` and
+``sw/nen_regs_chan.h`` carry the same maps with each register's offset, access type, reset value and writable bits,
+and ``regs_map`` reads every entry of both over the bus. Both blocks use the same bus front end
+(``nen_regs_axil``), so the rules below hold in both windows.
 
 Bus behaviour
 -------------
@@ -46,8 +49,8 @@ Access types
    * - WO
      - write-only action. A read answers SLVERR.
 
-Register map
-------------
+Main register block
+-------------------
 
 Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r. Reset values of ROV registers are those of an idle
 block.
@@ -283,6 +286,9 @@ block.
      -
      - any write removes the head outcome, SLVERR when there is none
 
+The PPS registers change only at a PPS edge, so the set read after its interrupt belongs to that edge. The command
+status words describe the head of the status FIFO and stay until it is popped.
+
 Status codes in ``CMD_STATUS`` are 0 applied, 1 late, 2 not after the previous command, 3 adjustment over two chips,
 4 bad channel, 5 channel stopped and 6 flushed. A command's register words stay as written after a push, so a stream
 of commands need only rewrite the words that change.
@@ -326,14 +332,334 @@ Each source sets its bit in ``INT_STATUS``. A level output is high while any ena
 Address plan
 ------------
 
-This slave answers the 64 KB window at 0x0_0000. Offsets 0x000 to 0x4FF are in use as above. 0x500 to 0x5FF is kept
-for the acquisition job queue and 0x600 to 0x7FF for lock-detector and statistics controls, so the units that come
-later keep this block's decode style. The front ends, the channel staging window and commit, the loop coefficients and
-the memory-code window form a second register block in the 64 KB window at 0x1_0000, behind an address decoder at the
-top level that passes one transaction at a time to either block. Any offset above 0x7FF of this block answers SLVERR.
+The main block answers the 64 KB window at 0x0_0000 and uses offsets 0x000 to 0x4FF as above. Any other offset of
+it answers SLVERR. The channel block answers the window at 0x1_0000 with its band pages at 0x000 to 0x1FF, the channel
+and loop registers at 0x200 to 0x2CF and the memory-code window at 0x8000 to 0xFFFF. The acquisition and the lock and
+epoch blocks have windows of their own at 0x2_0000 and 0x3_0000. An address decoder at the top level passes one
+transaction at a time to the block whose window holds the address.
+
+Channel register block
+----------------------
+
+Offsets in this section are from 0x1_0000 (``NEN_CHAN_BASE``).
+
+Band pages
+~~~~~~~~~~
+
+Band b has a page at 0x100 b. The settings registers stage a ``fe_cfg_t``. A write of bit 0 of ``FE_COMMIT`` copies
+the staged settings to the front end at once and pulses its commit, and the next entry that the front end pops adopts
+them (``FE_CFG_INDEX`` reports its index, ``BAND_STATUS.cfg_pending`` is set until then). A commit while one is pending
+replaces the settings that entry will adopt. The first entry after a core or band reset adopts the settings last
+committed, or the reset values if none was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``FE_DC``
+     - RW
+     - 0
+     - 0 DC removal enable, 12:8 leak shift
+   * - 0x04
+     - ``FE_BLANK``
+     - RW
+     - 0
+     - 0 pulse blanking enable
+   * - 0x08
+     - ``FE_BLANK_LEVEL``
+     - RW
+     - 0
+     - 15:0 threshold (Q4, on abs(I) + abs(Q)), 31:16 hold in valid samples
+   * - 0x0C, 0x10
+     - ``FE_NOTCH0``, ``FE_NOTCH1``
+     - RW
+     - 0
+     - 0 enable, 6:4 pole shift, 12:8 step shift (read as written, in effect limited to 3 to 10)
+   * - 0x14
+     - ``FE_GAIN``
+     - RW
+     - 0x20
+     - 7:0 requantizer gain in 1/32, so the reset settings pass the input unchanged
+   * - 0x18
+     - ``FE_AGC_WINDOW``
+     - RW
+     - 0
+     - 23:0 valid entries per histogram window, 0 is off
+   * - 0x1C
+     - ``FE_COMMIT``
+     - WO
+     -
+     - 0 commit the staged settings, 1 clear the sticky discontinuity
+   * - 0x20, 0x24
+     - ``FE_CFG_INDEX_LO``, ``_HI``
+     - ROV
+     - 0
+     - index of the entry that adopted the last settings
+   * - 0x28
+     - ``FE_DROPPED``
+     - ROV
+     - 0
+     - entries dropped in the sample domain since the last band reset
+   * - 0x2C, 0x30, 0x34
+     - ``FE_GAPS``, ``FE_OVERFLOWS``, ``FE_BLANKED``
+     - ROV
+     - 0
+     - samples emitted with each flag, wrapping
+   * - 0x38
+     - ``FE_RESTARTS``
+     - ROV
+     - 0
+     - 15:0 restarts after a large index jump, 31:16 histogram windows published
+   * - 0x3C, 0x40
+     - ``FE_NOTCH0_ZERO``, ``FE_NOTCH1_ZERO``
+     - ROV
+     - 0
+     - notch zero, Q14, 15:0 I and 31:16 Q
+   * - 0x44
+     - ``BAND_STATUS``
+     - ROV
+     - 0x4
+     - 0 a block is published, 1 discontinuity (sticky), 2 settings pending, 15:8 band generation
+   * - 0x48, 0x4C
+     - ``BAND_PUBLISHED_LO``, ``_HI``
+     - ROV
+     - 0
+     - newest complete block of the ring
+   * - 0x50, 0x54
+     - ``RING_OVERRUNS``, ``RING_FLUSHES``
+     - ROV
+     - 0
+     - blocks written over a held slot, ring flushes
+   * - 0x58
+     - ``FE_SNAPSHOT``
+     - RW
+     - 0
+     - 0 hold: writing 1 copies every statistic of the page and holds it, writing 0 returns to live values
+   * - 0x5C
+     - ``FE_GAIN_ACTIVE``
+     - ROV
+     - 0
+     - 7:0 requantizer gain in use, the one adopted with the last settings
+   * - 0x60
+     - ``FE_NOTCH_STATUS``
+     - ROV
+     - 0
+     - bit j: notch j converged
+   * - 0x64 + 8 j, 0x68 + 8 j
+     - ``FE_NOTCH_WEIGHT_I``, ``FE_NOTCH_WEIGHT_Q``
+     - ROV
+     - 0
+     - weight of notch j, signed, 2^-30
+   * - 0x80 + 0x20 r + 4 k
+     - ``FE_AGC_BIN``
+     - ROV
+     - 0
+     - published count of bin k of rail r (0 is I)
+
+The statistics of a page are ``FE_CFG_INDEX``, ``FE_DROPPED``, ``FE_GAPS``, ``FE_OVERFLOWS``, ``FE_BLANKED``,
+``FE_RESTARTS``, ``FE_NOTCH_ZERO``, ``FE_NOTCH_WEIGHT``, ``FE_NOTCH_STATUS``, ``FE_GAIN_ACTIVE``, ``FE_AGC_BIN``,
+``RING_OVERRUNS`` and ``RING_FLUSHES``. They change at sample rate, and a histogram bank is published whole at the end
+of each window. To read one consistent set, software writes 1 to ``FE_SNAPSHOT``, reads what it needs and writes 0.
+While the hold bit is set the statistics read from a copy taken in the cycle of that write, and a further write of 1
+takes a new copy. ``BAND_STATUS`` and ``BAND_PUBLISHED`` are always live, so settings can be polled while a set is
+held. Without the hold bit every statistic reads its live value.
+
+The notch fields follow the front-end chapter: ``FE_NOTCH_ZERO`` is the frequency estimate ``z``, the weights are
+``W``, and a notch counts as converged once a window of 4,096 processed samples leaves at most half of its input
+magnitude. The step setting reads back as written, while the notch uses it limited to 3 to 10.
+
+A read of the low word of ``FE_CFG_INDEX`` or ``BAND_PUBLISHED`` captures the high word, and the high word reads the
+captured value, so the two halves belong together when the low word is read first.
+
+Channel staging and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers hold one ``chan_cfg_t``. ``CH_COMMIT`` names a channel and an action and hands a copy of the
+staged configuration to the lane that owns the channel, so the staging registers may be rewritten as soon as the
+write has answered. One commit is handled at a time. ``CH_COMMIT_STATUS.busy`` is set until the lane has taken it, and
+a commit written while busy, for channel 72 or above, or with action 3 answers SLVERR and has no effect. A start or
+stop commit also flushes the channel's commands in the command queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``CH_CODE``
+     - RW
+     - 0x03FF0000
+     - 0 memory code, 31:16 length in chips
+   * - 0x204, 0x20C
+     - ``CH_G1_TAPS``, ``CH_G2_TAPS``
+     - RW
+     - 0x02000204, 0x002203A6
+     - 13:0 feedback mask, 29:16 output mask
+   * - 0x208, 0x210
+     - ``CH_G1_INIT``, ``CH_G2_INIT``
+     - RW
+     - 0x000003FF
+     - 13:0 initial value, 31:16 restart count
+   * - 0x214
+     - ``CH_CODE_BASE``
+     - RW
+     - 0
+     - 11:0 memory-code base word, 27:16 secondary-code base word
+   * - 0x218
+     - ``CH_SECONDARY``
+     - RW
+     - 0
+     - 15:0 secondary length, 31:16 subcarrier pattern
+   * - 0x21C, 0x220, 0x224
+     - ``CH_TAP01``, ``CH_TAP23``, ``CH_TAP45``
+     - RW
+     - 0
+     - tap offsets in 1/64 chip, 9:0 the even tap and 25:16 the odd one (very early 0 to noise 5)
+   * - 0x228
+     - ``CH_MODE``
+     - RW
+     - 0
+     - 1:0 mode (0 scalar, 1 vector, 2 hybrid), 15:8 code periods per integration
+   * - 0x22C
+     - ``CH_FIRST_DUMP``
+     - RW
+     - 0
+     - code epoch count of the first dump
+   * - 0x230, 0x234
+     - ``CH_CARR_STEP``, ``CH_CARR_PHASE``
+     - RW
+     - 0
+     - carrier base step and phase, 2^-32 cycle
+   * - 0x238, 0x23C
+     - ``CH_CODE_STEP_LO``, ``_HI``
+     - RW
+     - 0
+     - code base step, 48 bits (``_HI`` 15:0), 2^-48 chip per sample
+   * - 0x240, 0x244
+     - ``CH_CODE_FRAC_LO``, ``_HI``
+     - RW
+     - 0
+     - code phase within the chip, 48 bits
+   * - 0x248
+     - ``CH_CODE_CHIP``
+     - RW
+     - 0
+     - 15:0 chip, 31:16 secondary index
+   * - 0x24C, 0x250
+     - ``CH_START_LO``, ``_HI``
+     - RW
+     - 0
+     - start block, 55 bits (``_HI`` 22:0)
+   * - 0x254, 0x258
+     - ``CH_GEN_G1``, ``CH_GEN_G2``
+     - RW
+     - 0
+     - generator state at chip ``K - 6``: 13:0 register, 31:16 shift count
+   * - 0x25C
+     - ``CH_GEN_CHIP``
+     - RW
+     - 0
+     - generator state: 15:0 chip, 31:16 secondary index
+   * - 0x260
+     - ``CH_COMMIT``
+     - WO
+     -
+     - 6:0 channel, 9:8 action (0 start, 1 update, 2 stop)
+   * - 0x264
+     - ``CH_COMMIT_STATUS``
+     - ROV
+     - 0
+     - 0 busy, 14:8 channel of the last commit, 23:16 that channel's generation
+
+The generation in ``CH_COMMIT_STATUS`` is the one every dump of the channel carries from the commit on, so software
+can tell the dumps of a new track from late ones of the old track.
+
+Loop coefficients
+~~~~~~~~~~~~~~~~~
+
+The coefficient registers stage one ``loop_coef_t``. A write of a channel number to ``LOOP_WRITE`` hands a copy to
+the loop engine, which writes it to the channel's coefficient word without touching the filter state. One write is
+handled at a time, and a write while ``LOOP_STATUS.busy`` is set or for channel 72 or above answers SLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x280
+     - ``LOOP_FLAGS``
+     - RW
+     - 0
+     - 0 four-quadrant FLL
+   * - 0x284 + 4 g
+     - ``LOOP_GAIN``
+     - RW
+     - 0
+     - gain g (0 PLL proportional, 1 PLL velocity, 2 PLL acceleration, 3 FLL velocity, 4 FLL acceleration, 5 DLL
+       proportional, 6 DLL velocity, 7 carrier aid): 15:0 signed mantissa, 21:16 shift
+   * - 0x2A4
+     - ``LOOP_WRITE``
+     - WO
+     -
+     - 6:0 channel
+   * - 0x2A8
+     - ``LOOP_STATUS``
+     - ROV
+     - 0
+     - 0 busy, 14:8 channel of the last write
+   * - 0x2AC
+     - ``LOOP_STALE``
+     - ROV
+     - 0
+     - dumps the loop engine dropped for a stale generation, wrapping
+
+Interrupts
+~~~~~~~~~~
+
+``INT_STATUS`` (0x2C0, W1C), ``INT_ENABLE`` (0x2C4, RW) and ``INT_PENDING`` (0x2C8, ROV) work as in ``nen_regs``, and
+``irq_o[3]`` is high while any enabled status bit is set. A source firing in the cycle of a clear wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0, 1
+     - band 0, band 1 time lost (band reset)
+   * - 2, 3
+     - band 0, band 1 ring overrun
+   * - 4
+     - a dump dropped by the loop engine for a stale generation
+   * - 5
+     - a channel commit was taken by its lane
+
+Memory-code window
+~~~~~~~~~~~~~~~~~~
+
+Offsets 0x8000 to 0xFFFF reach the 4,096 words of the memory-code RAM through its host port (port 7), word w at
+0x8000 + 8 w with its low half first. A write of the low half is held in the block, and a write of the high half
+writes the whole word with it, so software writes both halves in that order. A read returns one half of the word as
+it is in the RAM. An access waits for its grant (within 8 cycles) and a read for its data three cycles later. The
+host changes a code only while no channel uses it, as the code chapter requires.
 
 Ports
 -----
+
+Ports of ``nen_regs``:
 
 .. list-table::
    :header-rows: 1
@@ -375,16 +701,74 @@ Ports
      - 1, 1
      - interrupt sources of the queue
 
+Ports of ``nen_regs_chan``, besides the clock, reset and slave ports above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``fe_cfg_o``, ``fe_commit_o``, ``fe_clear_o``
+     - out
+     - 2 x ``fe_cfg_t``, 2, 2
+     - committed front-end settings, their commit pulse and the discontinuity clear, per band
+   * - ``fe_status_i``, ``smem_status_i``
+     - in
+     - 2 x ``fe_status_t``, 2 x ``smem_status_t``
+     - front-end and ring status per band
+   * - ``published_valid_i``, ``published_block_i``
+     - in
+     - 2, 2 x ``block_num_t``
+     - newest complete block of each ring
+   * - ``time_lost_i``, ``overrun_i``
+     - in
+     - 2, 2
+     - interrupt sources of each band
+   * - ``commit_valid_o``, ``commit_ready_i``, ``commit_o``
+     - out, in, out
+     - 6, 6, ``chan_commit_t``
+     - channel commit to the lane that owns the channel
+   * - ``chan_event_valid_o``, ``chan_event_channel_o``
+     - out
+     - 1, ``channel_t``
+     - a start or stop commit was taken, which flushes the channel's commands
+   * - ``loop_commit_valid_o``, ``loop_commit_ready_i``, ``loop_commit_o``
+     - out, in, out
+     - 1, 1, ``loop_commit_t``
+     - new generation of a channel to the loop engine
+   * - ``loop_coef_valid_o``, ``loop_coef_ready_i``, ``loop_coef_o``, ``loop_stale_i``
+     - out, in, out, in
+     - 1, 1, ``loop_coef_write_t``, 1
+     - coefficient write and the stale-dump pulse of the loop engine
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt of the channel block (``irq_o[3]`` of the top)
+   * - ``code_ram_req_valid_o``, ``code_ram_req_ready_i``, ``code_ram_req_o``, ``code_ram_rsp_i``
+     - out, in, out, in
+     - 1, 1, ``code_ram_req_t``, ``code_ram_rsp_t``
+     - host port of the memory-code RAM
+
+``nen_regs_chan`` holds ``nen_regs_axil``, one ``nen_regs_chan_band`` per band page, ``nen_regs_chan_stage`` for the
+channel and loop staging registers, and ``nen_regs_chan_gen``, which follows the channel generations.
+
 Verification
 ------------
 
-``regs_map`` compiles a small C file that includes ``sw/nen_regs.h`` and hands its register table to the testbench
-through DPI. For every register of the header the test checks the stated reset value and access type over the bus,
+``regs_map`` compiles two small C files that include ``sw/nen_regs.h`` and ``sw/nen_regs_chan.h`` and hand their
+register tables to the testbench through DPI. It runs ``nen_regs`` first and ``nen_regs_chan`` after it, each against
+its own header. For every register of the header the test checks the stated reset value and access type over the bus,
 writes the writable mask and a random value and reads them back. It reads every word of the first 4 KB and a sample
 above, expecting OKAY exactly at the readable registers of the header, so a register missing from either side fails.
 It then checks the settings that reach ``nen_time`` and ``nen_dma``, every status field, every SLVERR case above,
 every interrupt source and line, a set meeting a clear, a push and a pop, a reset in the middle of a write followed by
-a read raised in the first cycle after it, and a reset while a push waits.
+a read raised in the first cycle after it, and a reset while a push waits. For the channel block it walks the 131
+registers of its header the same way, scans every word up to the code window, drives random values into every
+front-end and ring status field and reads them back live and held by ``FE_SNAPSHOT``, commits front-end settings,
+a channel and loop coefficients against lane and engine models that take them after random waits, and checks the
+SLVERR of a refused commit or coefficient write, a partial write, every interrupt source and the memory-code window.
 
 ``regs_system`` joins ``nen_regs``, ``nen_time`` and ``nen_dma`` with a host memory model and drives them only through
 the header's offsets. It follows the time base with the reference model of the time chapter and checks an event

@@ -1,4 +1,8 @@
-// top: nen_regs
+// top: nen_regs nen_regs_chan
 rtl/nen_pkg.sv
 rtl/regs/nen_regs_axil.sv
 rtl/regs/nen_regs.sv
+rtl/regs/nen_regs_chan_gen.sv
+rtl/regs/nen_regs_chan_band.sv
+rtl/regs/nen_regs_chan_stage.sv
+rtl/regs/nen_regs_chan.sv

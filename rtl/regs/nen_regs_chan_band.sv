@@ -52,6 +52,13 @@ module nen_regs_chan_band
   localparam logic [7:0] RegBandPublishedHi = 8'h4C;
   localparam logic [7:0] RegRingOverruns = 8'h50;
   localparam logic [7:0] RegRingFlushes = 8'h54;
+  localparam logic [7:0] RegFeSnapshot = 8'h58;
+  localparam logic [7:0] RegFeGainActive = 8'h5C;
+  localparam logic [7:0] RegFeNotchStatus = 8'h60;
+  localparam logic [7:0] RegFeNotch0WeightI = 8'h64;
+  localparam logic [7:0] RegFeNotch0WeightQ = 8'h68;
+  localparam logic [7:0] RegFeNotch1WeightI = 8'h6C;
+  localparam logic [7:0] RegFeNotch1WeightQ = 8'h70;
   localparam logic [1:0] RegFeAgcBins = 2'b10;  // 0x80 to 0xBC, rail I first
 
   // reset settings pass the input unchanged
@@ -66,12 +73,38 @@ module nen_regs_chan_band
       agc_window: '0
   };
 
-  fe_cfg_t stage_q;
-  fe_cfg_t active_q;
-  logic    commit_q;
-  logic    clear_q;
-  word_t   cfg_index_high_q;
-  word_t   published_high_q;
+  fe_cfg_t      stage_q;
+  fe_cfg_t      active_q;
+  logic         commit_q;
+  logic         clear_q;
+  word_t        cfg_index_high_q;
+  word_t        published_high_q;
+  logic         hold_q;
+  // The band generation and the two live flags of the copy are never read, and synthesis drops
+  // them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fe_status_t   fe_snapshot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  smem_status_t smem_snapshot_q;
+
+  // ==========================================================================
+  // SNAPSHOT
+  // ==========================================================================
+  // While the hold bit is set, the statistics read from one copy taken when it was written, so a
+  // set of reads cannot straddle a histogram publish or a counter step.
+  fe_status_t   fe_view;
+  smem_status_t smem_view;
+
+  always_comb begin
+    fe_view = fe_status_i;
+    if (hold_q) begin
+      fe_view               = fe_snapshot_q;
+      fe_view.band_gen      = fe_status_i.band_gen;
+      fe_view.discontinuity = fe_status_i.discontinuity;
+      fe_view.cfg_pending   = fe_status_i.cfg_pending;
+    end
+  end
+  assign smem_view = hold_q ? smem_snapshot_q : smem_status_i;
 
   // ==========================================================================
   // READ DECODE
@@ -114,31 +147,41 @@ module nen_regs_chan_band
         readable_o = 1'b0;
         action_o   = 1'b1;
       end
-      RegFeCfgIndexLo: rdata_o = fe_status_i.cfg_index[31:0];
+      RegFeCfgIndexLo: rdata_o = fe_view.cfg_index[31:0];
       RegFeCfgIndexHi: rdata_o = cfg_index_high_q;
-      RegFeDropped: rdata_o = fe_status_i.dropped;
-      RegFeGaps: rdata_o = fe_status_i.gaps;
-      RegFeOverflows: rdata_o = fe_status_i.overflows;
-      RegFeBlanked: rdata_o = fe_status_i.blanked;
-      RegFeRestarts: rdata_o = {fe_status_i.agc_windows, fe_status_i.restarts};
-      RegFeNotch0Zero: rdata_o = fe_status_i.notch_z[0];
-      RegFeNotch1Zero: rdata_o = fe_status_i.notch_z[1];
+      RegFeDropped: rdata_o = fe_view.dropped;
+      RegFeGaps: rdata_o = fe_view.gaps;
+      RegFeOverflows: rdata_o = fe_view.overflows;
+      RegFeBlanked: rdata_o = fe_view.blanked;
+      RegFeRestarts: rdata_o = {fe_view.agc_windows, fe_view.restarts};
+      RegFeNotch0Zero: rdata_o = fe_view.notch_z[0];
+      RegFeNotch1Zero: rdata_o = fe_view.notch_z[1];
       RegBandStatus: begin
         rdata_o = word_t'({
-          fe_status_i.band_gen,
+          fe_view.band_gen,
           5'b0,
-          fe_status_i.cfg_pending,
-          fe_status_i.discontinuity,
+          fe_view.cfg_pending,
+          fe_view.discontinuity,
           published_valid_i
         });
       end
       RegBandPublishedLo: rdata_o = published_block_i[31:0];
       RegBandPublishedHi: rdata_o = published_high_q;
-      RegRingOverruns: rdata_o = smem_status_i.overruns;
-      RegRingFlushes: rdata_o = smem_status_i.flushes;
+      RegRingOverruns: rdata_o = smem_view.overruns;
+      RegRingFlushes: rdata_o = smem_view.flushes;
+      RegFeSnapshot: begin
+        rdata_o    = word_t'(hold_q);
+        writable_o = 1'b1;
+      end
+      RegFeGainActive: rdata_o = word_t'(fe_view.gain);
+      RegFeNotchStatus: rdata_o = word_t'(fe_view.notch_converged);
+      RegFeNotch0WeightI: rdata_o = fe_view.notch_w[0].i;
+      RegFeNotch0WeightQ: rdata_o = fe_view.notch_w[0].q;
+      RegFeNotch1WeightI: rdata_o = fe_view.notch_w[1].i;
+      RegFeNotch1WeightQ: rdata_o = fe_view.notch_w[1].q;
       default: begin
         if (offset_i[7:6] == RegFeAgcBins) begin
-          rdata_o = word_t'(fe_status_i.agc_bins[offset_i[5]][offset_i[4:2]]);
+          rdata_o = word_t'(fe_view.agc_bins[offset_i[5]][offset_i[4:2]]);
         end else begin
           readable_o = 1'b0;
         end
@@ -152,10 +195,13 @@ module nen_regs_chan_band
   // A commit copies the staged settings to the front end, and the next entry it pops adopts them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q  <= FeCfgReset;
-      active_q <= FeCfgReset;
-      commit_q <= 1'b0;
-      clear_q  <= 1'b0;
+      stage_q         <= FeCfgReset;
+      active_q        <= FeCfgReset;
+      commit_q        <= 1'b0;
+      clear_q         <= 1'b0;
+      hold_q          <= 1'b0;
+      fe_snapshot_q   <= '0;
+      smem_snapshot_q <= '0;
     end else begin
       commit_q <= 1'b0;
       clear_q  <= 1'b0;
@@ -186,6 +232,13 @@ module nen_regs_chan_band
             end
             clear_q <= wdata_i[1];
           end
+          RegFeSnapshot: begin
+            hold_q <= wdata_i[0];
+            if (wdata_i[0]) begin
+              fe_snapshot_q   <= fe_status_i;
+              smem_snapshot_q <= smem_status_i;
+            end
+          end
           default:        ;
         endcase
       end
@@ -206,7 +259,7 @@ module nen_regs_chan_band
       published_high_q <= '0;
     end else if (read_i) begin
       if (offset_i == RegFeCfgIndexLo) begin
-        cfg_index_high_q <= fe_status_i.cfg_index[63:32];
+        cfg_index_high_q <= fe_view.cfg_index[63:32];
       end
       if (offset_i == RegBandPublishedLo) begin
         published_high_q <= word_t'(published_block_i[BlockNumWidth-1:32]);

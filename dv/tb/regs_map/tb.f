@@ -1,4 +1,8 @@
 -f rtl/nen_regs.f
 dv/common/nen_axil_host.sv
+dv/common/nen_code_ram_model.sv
 dv/tb/regs_map/regs_table.c
+dv/tb/regs_map/chan_table.c
+dv/tb/regs_map/regs_chan_check.sv
 dv/tb/regs_map/tb_regs_map.sv
+--top-module tb_regs_map

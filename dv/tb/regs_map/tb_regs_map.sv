@@ -1,11 +1,11 @@
-// Every register of nen_regs against the C header, plus SLVERR cases, interrupts, push, pop and resets.
+// Every register of both register blocks against their C headers, plus SLVERR cases, interrupts and resets.
 `timescale 1ns / 1ps
 
 module tb_regs_map;
   import nen_pkg::*;
 
   localparam int unsigned Rings = 4;
-  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam longint unsigned WatchdogCycles = 1_000_000;
 
   // header table through DPI
   import "DPI-C" function int nen_reg_count();
@@ -96,6 +96,17 @@ module tb_regs_map;
 
   longint unsigned checks = 0;
   longint unsigned cycles = 0;
+
+  // the channel register block, checked after this one
+  logic chan_start = 1'b0;
+  logic chan_done;
+
+  regs_chan_check u_chan (
+      .clk_i  (clk),
+      .rst_ni (rst_ni),
+      .start_i(chan_start),
+      .done_o (chan_done)
+  );
 
   always @(negedge rst_ni) resets++;
 
@@ -549,7 +560,11 @@ module tb_regs_map;
     wr(reg_at("INT_ENABLE"), 32'h5);
     rd_check(reg_at("INT_ENABLE"), 32'h5);
 
-    if (checks < 2000) $fatal(1, "too few checks: %0d", checks);
+    chan_start = 1'b1;
+    wait (chan_done);
+    checks += u_chan.checks;
+
+    if (checks < 4000) $fatal(1, "too few checks: %0d", checks);
     $display("regs_map: %0d registers in the header, %0d checks, %0d cycles", nen_reg_count(),
              checks, cycles);
     $display("PASS");
