@@ -200,9 +200,11 @@ The step is normalized by the power of the regressor ``GX``, rounded down to a p
 gain no longer grows with the input level. Near convergence the gain per sample lies between ``2^(-5 - s)`` and
 ``2^(-2 - s)``, well below the limit of about 0.44 that the delay of three samples sets. Below ``s = 3`` the weight
 noise on a noisy input grows large enough to amplify it at the larger pole shifts, so values of ``step_shift`` below 3
-act as 3. Values above 10 act as 10, which keeps the convergence time within the bound given below. The zero is kept near the unit disk because the pole ``k z`` leaves the
-unit circle once ``|z|`` exceeds ``1 / k``. While ``|z|^2`` exceeds ``1 + 2^-pole_shift`` the pending increment is
-dropped and the weight leaks back by 1/16 per sample.
+act as 3. Values above 10 act as 10, which keeps the convergence time within the bound given below.
+
+The zero is kept near the unit disk because the pole ``k z`` leaves the unit circle once ``|z|`` exceeds ``1 / k``.
+While ``|z|^2`` exceeds ``1 + 2^-pole_shift`` the pending increment is dropped and the weight leaks back by 1/16 per
+sample.
 
 The readable frequency estimate is ``z`` (``status.notch_z``), and the interference frequency is
 ``atan2(z_q, z_i) / 2 pi`` times the sample rate. ``status.notch_w`` carries ``W``.
@@ -219,11 +221,12 @@ unchanged. While a notch is disabled its whole state is zero, so enabling it sta
 Convergence
 ~~~~~~~~~~~
 
-With a CW tone at least 10 dB above the rest of its input, up to full scale, at any frequency and any pole shift, the
-converged flag is set within ``2^(s + 7) + 8192`` processed samples of the notch being enabled and stays set. That is
-9,216 samples at ``s = 3`` and 139,264 samples (2.9 ms) at ``s = 10``. A tone below that level is still removed, but
-it may not set the flag. The bound is checked by ``fe_notch``, which runs every value of ``step_shift`` on the notch
-alone, bit-exact against the C model:
+With a CW tone at least 10 dB above the rest of its input, the converged flag is set within ``2^(s + 7) + 8192``
+processed samples of the notch being enabled and stays set. That is 9,216 samples at ``s = 3`` and 139,264 samples
+(2.9 ms) at ``s = 10``. We took the bound from a sweep of the C model over pole shifts 0 to 7, three tone frequencies
+and tones from 10 dB above the noise to full scale, where the flag was always set within two thirds of it. A tone
+below that level is still removed, but it may not set the flag. ``fe_notch`` checks the bound on the RTL, running
+every value of ``step_shift`` on the notch alone, bit-exact against the C model:
 
 * a full-scale tone (amplitude 7.5 input steps, noise 0.3 steps per rail) must set the flag within the bound, reach
   the tone's frequency within 0.002 cycles per sample and suppress the tone by 20 dB,
@@ -238,6 +241,46 @@ A pole-zero notch only senses interference near its own zero, so a notch that si
 distant one when the tone disappears from its input. Against two tones, notch 1 should therefore be given a larger
 ``step_shift`` than notch 0 (``fe_dsp`` uses 4 and 9). Notch 0 then takes the stronger tone before notch 1 has moved
 far, and notch 1 adapts to what is left.
+
+At the top level, ``top_notch`` puts a CW tone into band 0 at 701.5 kHz, 700 kHz above the carrier of GPS L1 C/A
+PRN 5 (C/N0 53 dB-Hz, Doppler 1,500 Hz), so inside the channel's main lobe. The tone is 12 dB above the noise in
+48 MHz, a jammer-to-signal ratio of 35.8 dB, and the generator runs at a fixed gain of 1.0 so that the clean and
+jammed inputs share their scale and their noise. Both notches run at pole shift 7, notch 0 at step 4 and notch 1 at
+step 9. Channel 0 tracks the signal with the host's NCO and channel 13 with its loops closed. The test checks:
+
+* ``FE_NOTCH_STATUS`` shows notch 0 converged once the bound above (10,240 samples) has passed, with its zero within
+  10^-4 cycles per sample of the tone, and still converged at the end,
+* every dump equals the C model of the jammed input bit for bit,
+* over the dumps whose integration starts after the bound, at least six on the two channels in the 250,000 samples
+  of the run, the summed prompt power is within 1 dB of the model's clean run (the same input without the tone, with
+  the same settings), and each dump is within 2 dB,
+* the noise tap, summed over those dumps, is less than 3 dB above the clean run, while the model's run of the jammed
+  input with both notches off puts it more than 6 dB above.
+
+The clean and jammed inputs share their noise, but the tone changes how it is quantized, so a single 1 ms prompt of
+the two runs can differ by about a decibel. That is why the margin of 1 dB applies to the sum.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``fe_notch``
+     - passes, every output, weight and flag of 51 runs bit-exact (13.1 million checks), about 1 minute
+   * - ``top_notch``
+     - passes: notch 0 converged at the first check after 10,240 samples, zero at 700,977 Hz against 701,500 Hz.
+       Over 8 dumps the prompt power is 0.30 dB below the clean run (each dump within 1.03 dB) and the noise tap
+       0.61 dB above it, while without the notches the noise tap is 8.16 dB above. About 3.6 minutes of simulation
+       for 5.2 ms of band 0.
+
+An integration that overlaps the convergence takes part of the tone into its correlators, which is why the earlier
+dumps are only checked bit for bit.
+
+A notch also takes some of the wanted signal. Its impulse response reaches over the first chip of the code's
+autocorrelation, so the prompt of a C/A channel loses more the closer the tone is to the carrier. With pole shift 7,
+the loss computed from the notch response and the PRN 5 code is 1.2 dB for a tone 250 kHz from the carrier, 0.39 dB
+at 600 kHz and 0.23 dB at 700 kHz, and about twice that when both notches sit on the tone. At pole shift 6 each figure
+roughly doubles. The 1 dB margin of ``top_notch`` covers the notch loss at 700 kHz with room for quantization.
 
 Requantizer
 ~~~~~~~~~~~
@@ -389,7 +432,8 @@ Pipeline
 Every stage accepts a sample every four core cycles, and the sequencer issues at most one every four, so the front
 end keeps up with a sample clock 100 ppm fast (one sample per 7.9992 cycles) with half its capacity spare. Each notch
 shares two 16 x 16 multipliers over its four cycles for the filter and the gradient, has two more for ``|z|^2``, and
-closes its weight loop in four cycles, which is why the gradient is delayed. A sample leaves on ``out_o`` 23 cycles after the cycle in which it was popped.
+closes its weight loop in four cycles, which is why the gradient is delayed. A sample leaves on ``out_o`` 23 cycles
+after the cycle in which it was popped.
 
 Ports
 -----

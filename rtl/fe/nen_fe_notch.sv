@@ -1,4 +1,4 @@
-// Adaptive complex notch with a delayed LMS weight update and two shared multipliers.
+// Adaptive complex notch with a normalized, delayed LMS weight update.
 module nen_fe_notch
   import nen_pkg::*;
 (
@@ -40,6 +40,7 @@ module nen_fe_notch
   typedef logic signed [UpdateWidth-1:0] update_t;
   typedef logic signed [FeWeightWidth-1:0] weight_t;
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
+  typedef logic signed [MagnitudeWidth-1:0] signed_magnitude_t;
   typedef logic [ExponentWidth-1:0] exponent_t;
   typedef logic [ShiftWidth-1:0] shift_t;
   typedef logic [WindowSumWidth-1:0] window_sum_t;
@@ -63,8 +64,6 @@ module nen_fe_notch
     if (value < -scaled_t'(IncrementMax)) return -IncrementMax;
     return increment_t'(value);
   endfunction
-
-  typedef logic signed [MagnitudeWidth-1:0] signed_magnitude_t;
 
   function automatic magnitude_t magnitude(data_t i, data_t q);
     signed_magnitude_t wide_i;
