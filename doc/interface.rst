@@ -5,7 +5,8 @@ Nenana-GNSS takes two RF bands of complex 4-bit samples at 48 MS/s, each on its 
 after the front-end FIFOs on one 384 MHz core clock. The host programs the block through a 32-bit AXI4-Lite slave and
 receives every result as a 64-byte record written by a 128-bit AXI4 master into rings in host memory. This document
 specifies what is seen at the ports and registers. The unit chapters (front end, sample memory, code generation,
-lanes, loop engine, time base, records and DMA, registers) give the exact arithmetic behind each record.
+lanes, loop engine, lock detection, epoch gatherer, acquisition, time base, records and DMA, registers) give the
+exact arithmetic behind each record.
 
 Ports
 -----
@@ -96,7 +97,7 @@ Ports
      - 6
      - ``clk_i``
      - level interrupts: 0 time base and events, 1 record rings, 2 command queue (``nen_regs``), 3 bands and
-       channels (``nen_regs_chan``), 4 acquisition, 5 lock detection and epochs (low until those blocks are built)
+       channels (``nen_regs_chan``), 4 acquisition (``nen_acq``), 5 lock detection and epoch drops (``nen_lock``)
 
 Clocks and resets
 -----------------
@@ -164,7 +165,35 @@ Every record is 64 bytes, four 128-bit beats, and starts with a common header in
    * - 127:64
      - 64-bit sample index of the record's band
 
-The layouts of beats 1 to 3 for each record type are given in the records and DMA chapter.
+The layouts of beats 1 to 3 for each record type are given in the chapter of the unit that writes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Record
+     - Ring
+     - Layout
+   * - 0x01
+     - correlator dump
+     - 0, dumps
+     - records and DMA chapter
+   * - 0x02, 0x03
+     - epoch and channel latch, one epoch record followed by 72 latch records
+     - 1, measurement
+     - epoch gatherer chapter
+   * - 0x04
+     - event
+     - 1, measurement
+     - time base chapter
+   * - 0x05, 0x06
+     - acquisition result and bin peaks, the bin records ahead of the result
+     - 2, acquisition
+     - acquisition chapter
+   * - 0x07
+     - data bits
+     - 3, data bits
+     - lock detection chapter
 
 Measurement epochs
 ------------------
@@ -178,7 +207,8 @@ previous one not yet drained is dropped and counted, and raises an interrupt.
 A band reset completes every open epoch with absent entries for the contexts of that band. From then on the band is
 reported absent in every epoch until software commits a new band-1 epoch offset (for band 1) or a new epoch schedule
 (for band 0), so an epoch sample that the restarted band will not reach for a long time never holds the gatherer.
-Epochs of the other band keep completing. The epoch gatherer is not built yet.
+Epochs of the other band keep completing, because the lanes of an absent band are neither offered an epoch nor
+waited for (see the top-level chapter).
 
 Requests that meet
 ------------------

@@ -3,8 +3,9 @@ Top level
 
 ``nen_top`` joins the units into the block that the interface chapter describes. Each band is one ``nen_band``: the
 front end, the sample ring, three correlator lanes and their pass scheduler. Everything else is shared by both bands:
-the memory-code RAM, the dump merge, the loop engine, the time base, the record DMA with the command queue, and the
-register blocks behind one address decoder. Every signal between units is a ``nen_pkg`` type, every port is connected
+the memory-code RAM, the dump merge, the loop engine, the lock unit, the acquisition unit, the time base with its
+epoch entry timer, the epoch gatherer, the record DMA with the command queue, and the register blocks behind one
+address decoder. Every signal between units is a ``nen_pkg`` type, every port is connected
 by name, and ``CFG`` and the four bus types pass down unchanged.
 
 Data path
@@ -20,17 +21,45 @@ A sample travels as follows.
   are band 0 and channels 0 to 35 live there.
 * Each lane reads its ring port, fills its chip windows through its own port of ``nen_code_ram`` (ports 0 to 5), and
   sends its dumps to ``nen_dump_merge``.
-* The merge broadcasts every dump to ``nen_loop`` with valid and ready, and to ``nen_dma`` with valid only, which takes
-  or drops it in the cycle it is offered. ``nen_dma`` writes it to the dump ring in host memory.
+* The merge broadcasts every dump to ``nen_loop`` and ``nen_lock`` with valid and ready, and to ``nen_dma`` with valid
+  only, which takes or drops it in the cycle it is offered. ``nen_dma`` writes it to the dump ring in host memory.
+  ``nen_lock`` writes its data-bit records through record port 3 and hands the lock state of every channel to the
+  epoch gatherer.
 * Each loop update goes back to the one lane that owns its channel, decoded from the channel number. The lane never
   refuses it.
 * Host NCO commands leave the command queue of ``nen_dma`` on one port per lane, and the lanes return each outcome on
   the same port.
-* The band's time-lost pulse (a band reset) goes to the band's three lanes, which stop their contexts, and to the
-  command queue, which flushes the band's channels.
-* ``nen_time`` offers each measurement epoch to all six lanes, band 0 with the band-0 index and band 1 with the
-  band-1 index, and moves to the next epoch once every lane's slice has taken it. Its event records enter the measurement
-  ring through record port 1 of ``nen_dma``.
+* The band's time-lost pulse (a band reset) goes to the band's three lanes, which stop their contexts, to the
+  command queue, which flushes the band's channels, to the epoch gatherer and to the acquisition unit.
+* ``nen_time`` offers each measurement epoch to the lanes, band 0 with the band-0 index and band 1 with the band-1
+  index, and moves to the next epoch once every lane it waits for has taken it (see below). Its event records enter
+  the measurement ring through record port 1 of ``nen_dma``.
+* Each lane sends its twelve entries of every epoch to ``nen_epoch``, which also takes the epoch schedule, the entry
+  times and skew from ``nen_time_entry``, the lock bits, and the band resets. The complete record set goes to the
+  measurement ring through record port 0, and the gatherer's status goes to the tracking register block.
+* ``nen_acq`` reads each band's ring through the ring's acquisition port, holds the blocks it still needs, reads
+  memory codes through port 6 of ``nen_code_ram`` and writes its records through record port 2.
+
+Epoch distribution
+~~~~~~~~~~~~~~~~~~
+
+Each lane is offered every epoch once, and the schedule of ``nen_time`` advances in the cycle in which the last lane
+it waits for takes the epoch. The lanes of a band that ``nen_epoch`` reports absent (``status_o.band_absent``) are
+neither offered the epoch nor waited for. The band is absent from its reset until the next epoch commit, and the
+gatherer drops every entry of an absent band anyway.
+
+The rule keeps the epochs of the other band moving after a band reset. Without it, a lane of the reset band whose
+channels software restarts before it commits a new epoch group can hold an old epoch for as long as its band needs to
+reach the old sample index again, since a restarted context waits for the pass that covers that sample, and the
+schedule would stop for both bands. A lane whose slice already holds an epoch when its band becomes absent still
+receives it. Its contexts are stopped by the time loss, so it accounts for them at once and drains within a few
+hundred cycles.
+
+So software may restart the channels of a reset band before or after it commits the new epoch group. The rule does
+not cover a restart commit that reaches a lane while that lane or its slice still holds an epoch from before the
+reset, which can only happen within those few hundred cycles after the time loss. The lane would then keep the old
+epoch after the commit, and no new epoch would complete until the lane reached the old sample. The top level cannot
+take back an epoch that a lane holds, so closing that case needs a change in the lane.
 
 Registered crossings
 ~~~~~~~~~~~~~~~~~~~~
@@ -83,6 +112,10 @@ refused, so a plain register stage serves them.
      - lane to the epoch gatherer
      - ``nen_slice`` per lane
      - one cycle more
+   * - acquisition code RAM reads
+     - ``nen_acq`` to ``nen_code_ram`` port 6 and back
+     - ``nen_slice_grant`` in ``nen_top``
+     - as for a lane: grant two or more cycles after the request, read data three cycles after the grant
 
 A slice takes an offer whenever it has room, so the shared unit sees its handshake complete before the lane does.
 This changes the following outcomes at the top level, while the unit chapters describe each unit at its own ports.
@@ -97,8 +130,8 @@ This changes the following outcomes at the top level, while the unit chapters de
   of the lane chapter count from that cycle.
 * ``CH_COMMIT_STATUS.busy`` clears and the commit interrupt fires when the slice takes the commit, one cycle or more
   before the lane takes it. The loop engine still takes the new generation before the slice is offered the commit.
-* The epoch schedule moves on once the slice of every lane has taken the epoch, so a slice may hold the next epoch
-  while its lane still finishes the previous one.
+* The epoch schedule moves on once the slice of every lane it waits for has taken the epoch, so a slice may hold
+  the next epoch while its lane still finishes the previous one.
 
 Two tests cover the slices on their own. ``common_slice`` runs both kinds against models with random valid, ready
 and grants, resets in mid-traffic and an access in the first cycle after each reset. It checks order and data, the
@@ -131,27 +164,64 @@ other seven ports idle and then reading on every cycle.
      - 30
      - 17, 46
 
-Units not built yet
-~~~~~~~~~~~~~~~~~~~
+Acquisition, lock and epoch connections
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition unit, the lock unit and the epoch gatherer do not exist yet. Their connections are tied so that the
-rest runs as specified.
+Every port of the three units is connected. None is tied off.
 
 .. list-table::
    :header-rows: 1
+   :widths: 34 66
 
-   * - Connection
-     - Until the unit exists
-   * - ring port 3 of each ``nen_smem``, acquisition hold
-     - no request, no hold
-   * - port 6 of ``nen_code_ram``
-     - no request
-   * - lock copy of the dump merge
-     - ready high, the copy is discarded
-   * - lane epoch latches
-     - ready high, the latches are discarded
-   * - record ports 0 (epochs), 2 (acquisition) and 3 (bits) of ``nen_dma``
-     - no record
+   * - Port
+     - Connected to
+   * - ``nen_acq`` ``axil_req_i``, ``axil_rsp_o``
+     - window 2 of ``nen_axil_demux``
+   * - ``nen_acq`` ``irq_o``
+     - ``irq_o[4]``
+   * - ``nen_acq`` ``ring_req_o[b]``, ``ring_rsp_i[b]``
+     - ``acq_req_i``, ``acq_rsp_o`` of band b (ring read port 3)
+   * - ``nen_acq`` ``hold_valid_o[b]``, ``hold_block_o[b]``
+     - ``hold_valid_i``, ``hold_block_i`` of band b
+   * - ``nen_acq`` ``published_valid_i[b]``, ``published_block_i[b]``
+     - the published block of band b's ring
+   * - ``nen_acq`` ``band_reset_i[b]``
+     - ``time_lost_o`` of band b
+   * - ``nen_acq`` code RAM request and response
+     - port 6 of ``nen_code_ram`` through ``nen_slice_grant``
+   * - ``nen_acq`` ``rec_valid_o``, ``rec_ready_i``, ``rec_o``
+     - record port 2 of ``nen_dma`` (acquisition ring)
+   * - ``nen_lock`` ``dump_valid_i``, ``dump_ready_o``, ``dump_i``
+     - lock copy of ``nen_dump_merge`` (``lock_valid_o``, ``lock_ready_i``, ``lock_dump_o``)
+   * - ``nen_lock`` ``rec_valid_o``, ``rec_ready_i``, ``rec_o``
+     - record port 3 of ``nen_dma`` (data-bit ring)
+   * - ``nen_lock`` ``axil_req_i``, ``axil_rsp_o``
+     - window 3 of ``nen_axil_demux``
+   * - ``nen_lock`` ``irq_o``
+     - ``irq_o[5]``
+   * - ``nen_lock`` ``locked_o``, ``epoch_status_i``
+     - ``locked_i`` and ``status_o`` of ``nen_epoch``
+   * - ``nen_epoch`` ``latch_valid_i``, ``latch_ready_o``, ``latch_i``
+     - lane latch slices of ``nen_lane_crossing``
+   * - ``nen_epoch`` ``epoch_i``
+     - ``epoch_o`` of ``nen_time``
+   * - ``nen_epoch`` ``entry_i``, ``skew_i``
+     - ``entry_o``, ``skew_o`` of ``nen_time_entry``
+   * - ``nen_epoch`` ``epoch_commit_i``, ``time_lost_i``
+     - the epoch bit of the time commit of ``nen_regs``, ``time_lost_o`` of both bands
+   * - ``nen_epoch`` ``ring_cfg_i``, ``ring_status_i``
+     - ring 1 (measurement) settings and state of ``nen_dma``
+   * - ``nen_epoch`` ``rec_valid_o``, ``rec_ready_i``, ``rec_o``
+     - record port 0 of ``nen_dma`` (measurement ring)
+   * - ``nen_epoch`` ``status_o``
+     - ``epoch_status_i`` of ``nen_lock`` and the epoch distribution above
+   * - ``nen_time_entry`` ``time_i``, ``epoch_i``
+     - ``time_o``, ``epoch_o`` of ``nen_time``
+   * - ``nen_time_entry`` ``load_i``, ``period_i``
+     - the epoch bit of the time commit, ``epoch_period`` of the time settings
+   * - ``nen_time_entry`` ``sample_valid_i[b]``, ``sample_i[b]``
+     - the front-end output of band b (``fe_valid_o``, ``fe_sample_o`` of ``nen_band``), the stream the ring writer
+       takes
 
 Register windows
 ----------------
@@ -176,12 +246,11 @@ Every ready and valid of the decoder is a decode of its state register, so all a
      - front ends and band status, channel staging and commit, loop coefficients, memory-code window, interrupt 3
    * - 0x2_0000 to 0x2_FFFF
      - acquisition (``nen_acq``)
-     - job queue, results and interrupt 4. Until the unit is built, ``nen_axil_error`` answers every access with
-       SLVERR and read data zero, and ``irq_o[4]`` stays low.
+     - job staging and queue, status, results and interrupt 4 (see the acquisition chapter, ``sw/nen_acq_regs.h``)
    * - 0x3_0000 to 0x3_FFFF
      - tracking (``nen_lock`` with the epoch gatherer's status)
-     - lock detection, epochs and interrupt 5. Until the units are built, ``nen_axil_error`` answers every access with
-       SLVERR and read data zero, and ``irq_o[5]`` stays low.
+     - lock settings and status, epoch counts and absent bands, interrupt 5 (see the lock detection chapter,
+       ``sw/nen_track_regs.h``)
    * - any other address
      - decoder
      - SLVERR
@@ -191,6 +260,36 @@ in both windows: one aligned 32-bit word per access, all four strobes set, SLVER
 offset, a write to a read-only register or a read of a write-only one, and the access types RW, ROV, W1C and WO. The
 decoder adds about three cycles to every transaction. ``sw/nen_regs_chan.h`` holds the offsets below
 relative to ``NEN_CHAN_BASE``.
+
+Interrupt lines
+~~~~~~~~~~~~~~~
+
+Each line is a level, high while one of its block's enabled status bits is set, and every enable resets to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Block
+     - Sources
+   * - ``irq_o[0]``
+     - ``nen_regs``
+     - time base, PPS and events
+   * - ``irq_o[1]``
+     - ``nen_regs``
+     - record rings
+   * - ``irq_o[2]``
+     - ``nen_regs``
+     - command queue
+   * - ``irq_o[3]``
+     - ``nen_regs_chan``
+     - band time loss, ring overrun, stale dump, channel commit taken
+   * - ``irq_o[4]``
+     - ``nen_acq``
+     - job done, job ended with a status other than Done
+   * - ``irq_o[5]``
+     - ``nen_lock``
+     - epoch dropped, loss of lock, bit sync, cycle slip
 
 Channel register block
 ----------------------
@@ -528,14 +627,31 @@ loop state. Two host commands pass through the command queue and the lane slices
 1/32-chip code phase step. It must be applied at that sample, and the model applies it too. Channel 0 gets one for
 sample 100, before its start block, which must be rejected as late with that sample. The model runs the same tracks
 with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
-and compared field by field, accumulators bit-exact. The test also checks the sequence numbers, the register
-read-back, the first two register windows, SLVERR with read data zero from the acquisition and tracking windows, SLVERR for
-unmapped, read-only, write-only, partial and refused accesses, ``irq_o[4]`` and ``irq_o[5]`` low throughout, the
-memory-code window, the commit interrupt, the reset value, access type and writable bits of every register in
-``sw/nen_regs_chan.h``, the front-end restart (one flush, no counted restart, overflow samples from the start of the
-first block), that no time loss, overrun, gap, drop or stale dump occurred, that each channel's prompt power is above
-its other taps (the channels are on the signal), and that every integration which closed four blocks before the end is
-in host memory.
+and compared field by field, accumulators bit-exact.
+
+The test also checks the sequence numbers, the register read-back, all four register windows, SLVERR for unmapped,
+read-only, write-only, partial and refused accesses, the memory-code window, the commit interrupt, the reset value,
+access type and writable bits of every register in ``sw/nen_regs_chan.h``, the front-end restart (one flush, no
+counted restart, overflow samples from the start of the first block), that no time loss, overrun, gap, drop or stale
+dump occurred, that each channel's prompt power is above its other taps (the channels are on the signal), and that
+every integration which closed four blocks before the end is in host memory. In the acquisition window it reads the
+idle status, writes and reads a staging register, and checks SLVERR for a read of ``PUSH``, a write of ``STATUS``,
+an unmapped offset and a push of the illegal reset job. In the tracking window it reads the identification, the
+reset lock threshold and channel settings and the empty epoch counts, checks SLVERR for a write of the
+identification, an illegal bit period and an unmapped offset, and at the end checks that the lock unit's status of
+every channel carries the generation of its newest track, which it can only learn from the dumps. ``irq_o[4]`` and
+``irq_o[5]`` stay low throughout, since their enables keep their reset value.
+
+``top_acq`` runs one acquisition job through the registers on band 0 of the whole block. The IF generator makes GPS
+L1 C/A PRN 5 at 48 dB-Hz and 1,500 Hz on band 0 (+100 ppm) and noise on band 1 (-100 ppm), and the front ends keep
+their reset settings. The job captures a named block four blocks after the first one the band popped, at N = 2,048
+points per millisecond (one coherent block, two non-coherent sums) over five bins 500 Hz apart from 500 Hz. The
+acquisition model (``dv/model/nen_model_acq``) runs the same job on the ring that the front-end model builds from the
+same RF samples. The bin record and the result record in host memory must match the model bit for bit (the sequence
+numbers are checked separately and the search cycles are not modelled). The peak must lie in the 1,500 Hz bin and
+within two points of the lag computed from the generator's code phase at the first captured sample. The test also
+checks the status and ``JOBS_DONE`` registers, ``LAST_RESULT``, the job-done interrupt on ``irq_o[4]`` and its clear,
+and that no other interrupt line rises.
 
 .. list-table::
    :header-rows: 1
@@ -543,9 +659,14 @@ in host memory.
    * - Test
      - Result
    * - ``top_smoke``, 2.3 ms of band 0
-     - passes with 666 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
-       stop and 5 after the restart on channel 47. About 100 s of simulation at 24 us of simulated time per second.
+     - passes with 682 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
+       stop and 5 after the restart on channel 47. About 150 s of simulation at 16 us of simulated time per second.
+   * - ``top_acq``
+     - passes with 30 checks. The bin record and the result record are bit-exact, and the peak is in bin 2 at lag
+       1,336, the lag computed from the generator. The job takes 815,490 cycles from the push to ``JOBS_DONE``, of
+       which the capture of 2 ms of signal is most and the search 29,119 cycles. About 110 s of simulation.
 
-Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, command
-rejections other than late, epochs, all 72 channels at full load over 50 ms, and the update
+Run them with ``make test T=top_smoke`` and ``make test T=top_acq``. Not run at the top level yet: band and core
+resets in mid-traffic, command rejections other than late, epochs and their record sets, lock detection with bit
+records, all 72 channels at full load over 50 ms, the acquisition target case with its cycle count, and the update
 latency measurement with every channel dumping in one millisecond.
