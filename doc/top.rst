@@ -48,6 +48,13 @@ it waits for takes the epoch. The lanes of a band that ``nen_epoch`` reports abs
 neither offered the epoch nor waited for. The band is absent from its reset until the next epoch commit, and the
 gatherer drops every entry of an absent band anyway.
 
+An epoch is also held back from a band's lanes until that band's front end has delivered a sample of the block
+before the one that holds the band's epoch sample (the front end's block number plus one is at least the epoch's
+block). A lane with no context to latch takes an epoch at once, so without this the schedule would run ahead of the
+samples and the gatherer would hand epochs to the ring long before their sample. The lanes still receive every epoch
+at least one block before they can process its sample, because a block is processed only after it is published. A
+band that has delivered no sample since the core reset is not held back.
+
 The rule keeps the epochs of the other band moving after a band reset. Without it, a lane of the reset band whose
 channels software restarts before it commits a new epoch group can hold an old epoch for as long as its band needs to
 reach the old sample index again, since a restarted context waits for the pass that covers that sample, and the

@@ -362,15 +362,47 @@ module nen_top
   // Lanes of a band that the gatherer reports absent are neither offered the epoch nor waited
   // for. After a band reset such a lane can hold an old epoch whose sample its band will not
   // reach, and waiting for it would stop the epochs of both bands.
-  logic [Lanes-1:0] epoch_taken_q;
-  logic [Lanes-1:0] epoch_taken;
-  logic [Lanes-1:0] epoch_skip;
+  //
+  // An epoch is offered to a band's lanes only once the band's front end has reached the block
+  // before the one that holds the band's epoch sample. A lane with no context to latch takes an
+  // epoch at once, so without this the schedule would run ahead of the samples and the gatherer
+  // would write epochs long before their sample. A band that has delivered no sample since the
+  // reset is not held back.
+  logic       [Lanes-1:0] epoch_taken_q;
+  logic       [Lanes-1:0] epoch_taken;
+  logic       [Lanes-1:0] epoch_skip;
+  logic       [Lanes-1:0] epoch_wait;
+  logic       [Bands-1:0] band_started_q;
+  block_num_t [Bands-1:0] band_next_block_q;  // block after the front end's current one
+  logic       [Bands-1:0] epoch_due_q;
+
+  for (genvar b = 0; b < Bands; b++) begin : g_epoch_due
+    block_num_t epoch_block;
+
+    assign epoch_block = (b == 0) ? block_num_t'(epoch_sched.band0_index >> BlockOffsetWidth) :
+        block_num_t'(epoch_sched.band1_index >> BlockOffsetWidth);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        band_started_q[b]    <= 1'b0;
+        band_next_block_q[b] <= '0;
+        epoch_due_q[b]       <= 1'b0;
+      end else begin
+        if (fe_valid[b]) begin
+          band_started_q[b]    <= 1'b1;
+          band_next_block_q[b] <= block_num_t'(fe_sample[b].index >> BlockOffsetWidth) + 1'b1;
+        end
+        epoch_due_q[b] <= !band_started_q[b] || (band_next_block_q[b] >= epoch_block);
+      end
+    end
+  end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_epoch_skip
     assign epoch_skip[l] = epoch_status.band_absent[l/LanesPerBand];
+    assign epoch_wait[l] = !epoch_due_q[l/LanesPerBand];
   end
 
-  assign epoch_valid   = epoch_sched.valid ? ~(epoch_taken_q | epoch_skip) : '0;
+  assign epoch_valid   = epoch_sched.valid ? ~(epoch_taken_q | epoch_skip | epoch_wait) : '0;
   assign epoch_taken   = epoch_taken_q | epoch_skip | (epoch_valid & epoch_ready);
   assign epoch_advance = epoch_sched.valid && (&epoch_taken);
 
@@ -669,7 +701,7 @@ module nen_top
     EpochHeld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         epoch_valid[g] && !epoch_ready[g] && !epoch_advance |=>
-        epoch_valid[g] || !epoch_sched.valid || epoch_skip[g]);
+        epoch_valid[g] || !epoch_sched.valid || epoch_skip[g] || epoch_wait[g]);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
