@@ -145,8 +145,17 @@ module nen_acq_regs
   logic pop;
   logic [SlotWidth-1:0] tail;
 
+  // slot a number of steps after a slot, around the ring of Depth entries
+  function automatic logic [SlotWidth-1:0] slot_after(logic [SlotWidth-1:0] slot,
+                                                      logic [LevelWidth-1:0] steps);
+    logic [LevelWidth:0] sum;
+    sum = (LevelWidth + 1)'(slot) + (LevelWidth + 1)'(steps);
+    return (sum >= (LevelWidth + 1)'(Depth)) ? SlotWidth'(sum - (LevelWidth + 1)'(Depth)) :
+        SlotWidth'(sum);
+  endfunction
+
   assign pop = job_pop_i && job_valid_o;
-  assign tail = SlotWidth'((32'(head_q) + 32'(level_q)) % Depth);
+  assign tail = slot_after(head_q, level_q);
   assign push_refused = (32'(level_q) == Depth) || !legal;
   assign push = req_valid && req_write && !req_illegal && (req_addr == RegPush) && !push_refused;
 
@@ -156,7 +165,7 @@ module nen_acq_regs
       level_q <= '0;
     end else begin
       if (pop) begin
-        head_q <= SlotWidth'((32'(head_q) + 1) % Depth);
+        head_q <= slot_after(head_q, LevelWidth'(1));
       end
       level_q <= level_q + LevelWidth'(push) - LevelWidth'(pop);
     end
