@@ -10,7 +10,7 @@ JOBS ?= $(shell nproc)
 TESTS := $(sort $(patsubst dv/tb/%/,%,$(dir $(wildcard dv/tb/*/tb.f dv/tb/*/test.py))))
 T ?= $(TESTS)
 FILELISTS ?= $(wildcard rtl/*.f)
-MUTANT_UNITS ?= common fe smem code lane loop time dma regs top
+MUTANT_UNITS ?= common fe smem code lane loop time dma regs top acq lock epoch
 
 # One test gets every core for its C++ build; a full run spreads them over the tests.
 export BUILD_JOBS ?= $(if $(filter 1,$(words $(T))),$(JOBS),2)
