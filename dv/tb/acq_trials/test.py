@@ -63,14 +63,14 @@ def run(binary, out):
 
 
 def parse(out):
-    trials = []
+    trials = {}
     for path in sorted(glob.glob(os.path.join(out, "trials_*.txt"))):
         lines = open(path).read().splitlines()
         for outcome, job in zip(lines[0::2], lines[1::2]):
             o = dict(kv.split("=") for kv in outcome.split())
             j = dict(kv.split("=") for kv in job.split()[1:])
-            trials.append((o, {k: int(v) for k, v in j.items()}))
-    return trials
+            trials.setdefault(int(o["trial"]), (o, {k: int(v) for k, v in j.items()}))
+    return [trials[t] for t in sorted(trials)]
 
 
 def float_job(j, prn):

@@ -115,6 +115,8 @@
                "--seed 21 --ca prn=3,cn0=50,dopp=1250,code=100.5 --ca prn=14,cn0=47,dopp=-3000,code=700.25", 4,
                600);
     start_band(1, SourceGenerator, "--seed 22 --if 250000 --ca prn=14,cn0=48,dopp=-2600,code=33.5", 2, 600);
+    gap_every[1] = 97;
+    blank_every[1] = 131;
     wait_published(0, 5);
     wait_published(1, 3);
 
@@ -147,6 +149,8 @@
     push_job(j);
 
     finish_jobs();
+    gap_every[1] = 0;
+    blank_every[1] = 0;
     begin
       logic [31:0] data;
       reg_read(RegIrqStatus, data);

@@ -196,6 +196,8 @@ module tb_acq_unit;
   int unsigned marked_overruns[Bands];
   longint      last_published[Bands];
   bit          flush_request[Bands];
+  int          gap_every[Bands];       // blocks with the gap flag, 0 for none
+  int          blank_every[Bands];     // blocks with the blanked flag
 
   function automatic logic [7:0] source_sample(int b, longint index);
     case (source[b])
@@ -229,6 +231,8 @@ module tb_acq_unit;
     block_flags_t flags = '0;
     for (longint k = 0; k < 512; k++) ring_write(b, block * 512 + k, source_sample(b, block * 512 + k));
     flags.band_gen = band_gen_t'(band_gen[b]);
+    flags.gap = gap_every[b] > 0 && block % longint'(gap_every[b]) == 0;
+    flags.blanked = blank_every[b] > 0 && block % longint'(blank_every[b]) == 0;
     if (block - 16 >= first_block[b] && hold_valid[b] && longint'(hold_block[b]) <= block - 16) begin
       flags.overrun = 1'b1;
       marked_overruns[b]++;
@@ -240,7 +244,7 @@ module tb_acq_unit;
       u_ring1.set_flags(block, flags);
       u_ring1.publish(block);
     end
-    nen_acq_dpi_ring_flags(b, block, 0, 0, int'(flags.overrun), 0, band_gen[b]);
+    nen_acq_dpi_ring_flags(b, block, int'(flags.gap), 0, int'(flags.overrun), int'(flags.blanked), band_gen[b]);
     if (block - longint'(KeepBlocks) >= first_block[b]) ring_forget(b, block - longint'(KeepBlocks));
     published_block[b] <= block_num_t'(block);
     published_valid[b] <= 1'b1;
@@ -646,6 +650,8 @@ module tb_acq_unit;
       publishing[b] = 1'b0;
       band_gen[b] = 0;
       flush_request[b] = 1'b0;
+      gap_every[b] = 0;
+      blank_every[b] = 0;
       next_block[b] = 0;
       first_block[b] = 0;
     end
