@@ -121,7 +121,7 @@ typedef struct {
 int nen_acq_search(const nen_acq_job_t *job, const uint8_t *points, const uint64_t *code_ram,
                    nen_acq_result_t *result, uint64_t *table);
 
-/* peak, second peak, noise and decision from the A_b tables alone (section rule, shared by the search) */
+/* peak, second peak, noise and decision from the A_b tables alone */
 void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_result_t *result);
 
 /* ========================================================================== */
