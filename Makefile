@@ -137,3 +137,36 @@ pnr: check-flow
 	@! grep -q "VIOLATED" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
 	@grep -q "unrouted nets 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
 	@grep -q "DRC violations 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+
+# LONG RUNS
+# Top-level runs far past the CI time aim, each on its own build of the test. make test runs the
+# same configurations over a short slice. top-50ms runs band 0 at +100 ppm with band 1 at -100 ppm
+# and at +100 ppm side by side for LONG_MS milliseconds; top-r1 runs R1_MS milliseconds of the
+# all-channel update latency measurement.
+LONG_MS ?= 50
+R1_MS ?= 20
+LONG_DIR = $(BUILD)/long
+
+long_build = verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+  -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -Mdir $(LONG_DIR)/$(1) -o V$(1) -f dv/tb/$(1)/tb.f \
+  > $(LONG_DIR)/$(1).build.log 2>&1 || { tail -n 20 $(LONG_DIR)/$(1).build.log; exit 1; }
+long_run = $(LONG_DIR)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+1
+
+.PHONY: top-50ms top-r1
+
+top-50ms:
+	@mkdir -p $(LONG_DIR)
+	@$(call long_build,top_50ms)
+	@$(call long_run,top_50ms) +run_ms=$(LONG_MS) > $(LONG_DIR)/top_50ms_slow.log 2>&1 & \
+	  $(call long_run,top_50ms) +run_ms=$(LONG_MS) +both_fast > $(LONG_DIR)/top_50ms_fast.log 2>&1 & \
+	  wait
+	@status=0; for log in $(LONG_DIR)/top_50ms_slow.log $(LONG_DIR)/top_50ms_fast.log; do \
+	  grep -E '^all-channel run' $$log; grep -qxE 'PASS[[:space:]]*' $$log || { tail -n 5 $$log; status=1; }; \
+	done; exit $$status
+
+top-r1:
+	@mkdir -p $(LONG_DIR)
+	@$(call long_build,top_r1)
+	@$(call long_run,top_r1) +r1_ms=$(R1_MS) > $(LONG_DIR)/top_r1.log 2>&1; \
+	  grep -E '^R1:' $(LONG_DIR)/top_r1.log; grep -qxE 'PASS[[:space:]]*' $(LONG_DIR)/top_r1.log || \
+	  { tail -n 5 $(LONG_DIR)/top_r1.log; exit 1; }

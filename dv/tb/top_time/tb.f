@@ -1,0 +1,3 @@
+--top-module tb_top
+-GSCENARIO=2
+-f dv/tb/top_env/top.f
