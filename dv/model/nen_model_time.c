@@ -37,6 +37,7 @@ typedef struct {
 } edge_t;
 
 typedef struct {
+  int64_t shift;  /* cycle 0 of the time chapter is this cycle */
   int64_t cycle;  /* TB(cycle) is in tb */
   u128 tb;
   uint32_t rate;
@@ -72,6 +73,13 @@ void *nen_model_time_new(void) {
   t->rate = 1u << 29;
   t->last_edge = -100;
   t->last_pps_commit = -100;
+  return t;
+}
+
+/* the same with cycle 0 of the time chapter placed at cycle shift */
+void *nen_model_time_new_shift(long long shift) {
+  tm_t *t = (tm_t *)nen_model_time_new();
+  t->shift = shift;
   return t;
 }
 
@@ -146,7 +154,7 @@ static void step(tm_t *t) {
     }
   }
 
-  if (m >= 4) {
+  if (m >= 4 + t->shift) {
     u128 s = 0;
     for (int i = 0; i < t->pending_count; i++) {
       if (t->pending[i].cycle == m) {

@@ -1,6 +1,7 @@
 package nen_model_time_dpi;
 
   import "DPI-C" function chandle nen_model_time_new();
+  import "DPI-C" function chandle nen_model_time_new_shift(input longint shift);
   import "DPI-C" function void nen_model_time_free(input chandle h);
   import "DPI-C" function chandle nen_model_time_copy(input chandle h);
   import "DPI-C" function void nen_model_time_commit(input chandle h, input longint w, input int set_rate,

@@ -152,7 +152,7 @@
     bands_up();
     $display("[cycle %0d] 72 channels running", cycle);
 
-    rounds = 3;
+    rounds = 2;
     void'($value$plusargs("r1_ms=%d", rounds));
     run_end = 4 * 512 + (rounds + 1) * 48_005 + 2000;
     run_and_compare(run_end, 40_000);

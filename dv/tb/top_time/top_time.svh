@@ -250,10 +250,20 @@
     return 1'b1;
   endfunction
 
+  // The reset ends in the time step of a rising edge, so cycle 0 of the time chapter is that edge
+  // or the next one. The first capture decides, and every later observation must agree.
   function automatic chandle time_replay(longint end_cycle);
-    chandle model = nen_model_time_new();
+    chandle model;
     longint first = (time_commits.size() > 0) ? time_commits[0].lo : end_cycle;
+    int shift = 0;
+    model = nen_model_time_new_shift(0);
+    if (!time_segment(model, 0, first, 1'b0)) begin
+      nen_model_time_free(model);
+      shift = 1;
+    end
+    model = nen_model_time_new_shift(shift);
     void'(time_segment(model, 0, first, 1'b1));
+    $display("time base: cycle 0 is rising edge %0d after the reset release", shift);
     foreach (time_commits[i]) begin
       longint upto = (i + 1 < time_commits.size()) ? time_commits[i+1].lo : end_cycle;
       longint chosen = -1;
