@@ -781,8 +781,7 @@
   longint first_index[Bands];
 
   // Core out of reset with both bands still held, so the first entry of each band is index 0.
-  // The reset ends in the time step of a rising edge, as in top_smoke; a release at a falling
-  // edge trips an assertion of the notch 384 cycles later (see the known failures).
+  // The reset ends in the time step of a rising edge, as in top_smoke.
   task automatic core_up();
     #1ps rst_n = 1'b0;
     repeat (20) @(posedge clk);
