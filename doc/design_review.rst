@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan
-added cases P1 to P5. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
+added cases P1 to P5, and changes to the architecture during the design added A1 to A4. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
 .. list-table::
@@ -21,7 +21,7 @@ row whose test does not exist yet says so.
        update 507 samples (10.56 us) later, and a caught-up lane revisited a context only after about 4,096 cycles.
      - A scalar or hybrid pass stops at the sample that closes the integration, and the context resumes at the next
        sample once the update is written, with resumed contexts served first. The loop delay is zero samples.
-     - Partly. ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. The top-level run with all 72 channels dumping in one millisecond is not built yet.
+     - Partly. ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. The top-level run with all 72 channels dumping in one millisecond (``top_r1``, ``make top-r1``) is written but stops at start-up on a front-end assertion, so it has no figure.
    * - R2
      - high
      - A band reset cleared only the FIFO write pointer. The read side replayed ten stale entries into the flushed ring
@@ -34,7 +34,7 @@ row whose test does not exist yet says so.
      - With both shadow slots full, a command 350 blocks early was rejected as slots full.
      - Commands wait in a 64-entry store with one list per channel. Rejections are limited to late, not after the
        previous command, adjustment over two chips, and bad or stopped channel.
-     - ``dma_cmdq`` (many channels, one saturated, every status in order). The top-level stream against the model is not built yet.
+     - ``dma_cmdq`` (many channels, one saturated, every status in order), ``top_smoke`` (a mid-block command applied and a late one rejected through the queue at the top). The top-level stream against the model (``top_cmds``) stops at start-up on a front-end assertion.
    * - R4
      - medium
      - A channel stopped and restarted while its last update was in flight took the stale update into the new track.
@@ -58,39 +58,39 @@ row whose test does not exist yet says so.
      - medium
      - The single-port acquisition accumulator halved the stream rate, and the coherent-sum RAM was missing.
      - Double-width alternating or one-read one-write RAMs, a coherent-sum RAM, and Doppler bins streamed back to back.
-     - Not built yet. Acquisition cycle count of the target case in the test plan.
+     - ``acq_unit`` and ``acq_search`` (target case: 848,427 cycles from the end of capture to the result record, against 2.0 million), ``acq_fft`` (one point per cycle through both transforms).
    * - R8
      - high
      - A 32-bit non-coherent accumulator overflowed (16 sums of 2,048 points reach 6.6e9).
      - Widened, and widened again by P5.
-     - Not built yet. Full-scale acquisition of the largest job in the test plan.
+     - ``acq_unit`` and ``acq_search`` (full-scale coherent and non-coherent jobs bit-exact, no wrap), ``acq_model``.
    * - R9
      - medium
      - With 40 of 72 channels enabled the epoch gatherer waited for 72 latches forever.
      - Every lane sends a latch or an absent entry for each of its contexts at every epoch.
-     - Not built yet. Epochs with a partial channel set in the test plan.
+     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch). The top-level epoch test (``top_epoch``) fails with records dropped inside epoch sets and is a known issue.
    * - R10
      - medium
      - A queued capture named a block that had left the ring and silently captured a later block under the old index.
      - Capture checks the slot's block number and ends the job as late, or starts at the next published block.
-     - Not built yet. Two captures queued on one block in the test plan.
+     - ``acq_unit`` (two captures queued on one block, the second Late), ``acq_search`` (Late and capture of the next block).
    * - R11
      - medium
      - The long target runs had been moved out of ``make test``.
      - The targets run at full size in ``make test`` at the level that keeps them honest, and a run that cannot fit
        the CI time gets its own target.
-     - Partly. The logs of ``lane_unit``, ``loop_unit`` and ``loop_jitter`` under ``make test`` carry the lane cycles per block, the loop drain and the jitter figures. The 50 ms top-level run and the 500 acquisition trials are not built yet.
+     - Partly. The logs of ``lane_unit``, ``loop_unit``, ``loop_jitter``, ``acq_unit`` and ``acq_trials`` under ``make test`` carry the lane cycles per block, the loop drain, the jitter, the acquisition cycle count and the first 10 trials. The 500 trials run under ``make acq-trials``. The 50 ms top-level run (``top_50ms``, ``make top-50ms``) stops at start-up on a front-end assertion and has no figure.
    * - R12
      - low
      - The PPS error word was measured against the instant, not the instant plus the offset, and overflowed with an
        offset.
      - The residual is measured against the instant plus the offset.
-     - ``time_pps`` (nonzero offset, steering across a second boundary).
+     - ``time_pps`` (nonzero offset, steering across a second boundary). The top-level test against a time-base model (``top_time``) stops at start-up on a front-end assertion.
    * - R13
      - low
      - A 10,230-chip code at two samples per chip needs 20,460 points, beyond the 8,192-point FFT.
      - A replica start chip per job and a zero-padded half-block mode search the code in windows.
-     - Not built yet. Windowed acquisition of an L5-length code in the test plan.
+     - ``acq_unit`` (an L5-length memory code in windows in half mode, bit-exact), ``acq_search`` (half mode, start chip 700).
    * - P1
      - high
      - A -1 chip command just after a C/A code epoch moved the phase from chip 0.2 back to 1022.2, and the next natural
@@ -113,7 +113,7 @@ row whose test does not exist yet says so.
        acquisition queue the same way.
      - A band reset completes open epochs with absent entries for that band and ends its captures with a status. The
        band is reported absent until software commits a new epoch offset.
-     - Not built yet. Band reset during an open epoch and during a capture in the test plan.
+     - ``epoch_unit`` (band reset with an epoch open near index 4.8 billion, the band absent until a commit, the other band completing), ``acq_unit`` and ``acq_search`` (band reset during a waiting and a running capture). At the top level ``top_epoch`` fails (see R9).
    * - P4
      - medium
      - A full command-status FIFO had no defined behaviour, so a rejection could lose its status or stall dispatch.
@@ -125,4 +125,30 @@ row whose test does not exist yet says so.
      - A four-block all-coherent job of 8,192 points reaches (4 x 8,192)^2 x 98 = 1.05e11, above 2^36, and each
        coherent component reaches 229,376, beyond 16 bits.
      - The coherent-sum RAM holds 2 x 20 bits per point and the non-coherent accumulator is 38 bits.
-     - Not built yet. All-coherent full-scale job in the test plan.
+     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, peak 0.92 x 2^37). Note that with rotation a point can reach 8 x sqrt(2), so the bound is |S|^2 <= 2^37, still inside 38 bits.
+   * - A1
+     - medium
+     - A lane with no context to latch took each epoch as soon as it was offered, so the schedule ran ahead of the
+       samples and the gatherer wrote epoch sets long before their sample, or dropped them.
+     - An epoch is offered to a band's lanes only once the band's front end has reached the block before the epoch's
+       block. Lanes of a band reported absent are neither offered the epoch nor waited for.
+     - Reasoning and ``top_smoke`` (epochs off). ``top_epoch`` covers it but fails (see R9).
+   * - A2
+     - medium
+     - A start commit landing between the scheduler's offer of a pass and the lane's acceptance gave a dispatch whose
+       block and offset differed from the context's new position.
+     - The lane takes no offer for a context whose start commit is being written, and a dispatch that no longer
+       matches the context's position is stale: it reads no samples and returns at the new start position.
+     - ``lane`` (a start or stop commit in every cycle of the 267-cycle window, against the C model).
+   * - A3
+     - low
+     - The lock unit's state RAM was planned as single port, but a dump per cycle needs a read and a write every cycle.
+     - One-read one-write RAM of 72 words with a bypass for dumps of one channel one or two cycles apart.
+     - ``lock_unit`` (72-channel bursts, ready never low with a free record port).
+   * - A4
+     - low
+     - Handshakes between lanes and shared units crossed the die in one cycle (the code RAM grant ran from six lanes
+       to the arbiter and back).
+     - Register slices on every lane crossing. The grant arrives two cycles after the request, and the code chapter's
+       fill bounds grow by at most 8 cycles.
+     - ``common_slice``, ``common_slice_code``, ``top_smoke``, ``code_fill``, ``lane``.

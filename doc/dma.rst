@@ -44,11 +44,14 @@ Intake
 
 At most one record is taken per cycle. The dump port wins every cycle in which it is valid, so a dump is never held:
 it is taken or dropped in the cycle it is offered. The record ports share the other cycles round-robin, with
-valid and ready. A record port is never held because of its ring's state, only while another source is taken.
+valid and ready. A record port is held while another source is taken, and while its ring is running with a full
+staging area, so a burst of records (an epoch set) is paced by the AXI master rather than dropped. It is never held
+for any other state of its ring.
 
 A record taken for a ring that is not idle gets the ring's next 16-bit sequence number in bits 31:16 of beat 0,
 whatever the producer put there, and the sequence number advances. The record is then staged if the ring is running,
-its host ring is not full and its staging area (16 records per ring) has room. Otherwise it is dropped, counted in
+its host ring is not full and its staging area (16 records per ring) has room (always the case for a record port).
+Otherwise it is dropped, counted in
 ``RING_DROPPED`` and signalled on ``ring_status_o.drop``. The sequence gap shows the host where. A record for an idle
 ring is discarded without a sequence number or a count.
 

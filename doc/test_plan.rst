@@ -73,11 +73,66 @@ Unit tests
      - Self-tests of the RF driver, the AXI4 memory slave and the AXI4-Lite host.
    * - ``dv_model_selftest``
      - The C model against independent calculations: carrier table, CW tone, C/A correlation peak, NCO continuity, dump timing, 20 ms full scale, codes, front end, loop, generator C/N0.
+   * - ``common_slice``, ``common_slice_code``
+     - Register slices of both kinds with random valid and ready, resets in mid-traffic, the fastest grant and the
+       spacing between grants, and 480 code fills through the grant slice against the code reference.
+   * - ``fe_notch``
+     - Every step setting against full-scale and weak CW tones and noise alone at two pole shifts, bit-exact against
+       the C model, convergence within the front-end chapter's bound and no divergence.
+   * - ``epoch_unit``
+     - Epoch gatherer with lane models: every bit of every record against a packing written from the epoch chapter,
+       40 of 72 channels enabled (R9), both buffers busy, a full ring, band resets near index 4.8 billion with an
+       epoch open (P3), a schedule cut, reset with an access in the first cycle after it.
+   * - ``time_entry``
+     - Entry time of each band's epoch sample and the band skew, cycle by cycle against a reference.
+   * - ``lock_unit``
+     - Lock detection against a C model of the lock chapter on dumps synthesized at a set C/N0 with 50 bit/s data:
+       C/N0 from 30 to 50 dB-Hz at 1 ms and 20 ms within 1 dB, every extracted bit equal to the generated bit, a
+       half-cycle slip, loss of lock when the signal is removed, 72-channel bursts, reset in mid-traffic.
+   * - ``lock_regs``, ``acq_regs``
+     - Every register of the tracking and acquisition headers: reset value, access, writable bits, SLVERR cases,
+       interrupts, a full job queue and illegal jobs.
+   * - ``acq_fft``
+     - Forward and inverse FFT engines at every size against the model's transforms and a second reference written
+       from the recursions: back-to-back blocks, size changes, pauses, flushes and resets in mid-stream.
+   * - ``acq_model``
+     - The acquisition model against NumPy and independent calculations: transforms within a rounding bound,
+       rotation, capture, replica, decision rule, a strong C/A signal found at its code phase and Doppler.
+   * - ``acq_search``
+     - Eleven jobs through a real capture against an integer reference: the target case, every FFT size, half mode,
+       a start chip, a memory code, capture of the next block, Late, band reset waiting and running, NoSnapshot, and
+       full-scale coherent and non-coherent jobs.
+   * - ``acq_unit``
+     - Acquisition unit testbench written from the chapter and the ports: every result and bin record bit-exact
+       against the C model for every FFT size, coherent and non-coherent mixes, the all-coherent full-scale
+       8,192-point job (P5, R8), a windowed L5-length memory code in half mode (R13), two captures queued on one
+       block (R10), band reset during a waiting and a running capture (P3), a full job queue, gap and blanked flags,
+       reset in mid-job with an access in the first cycle after it, and the target case's search cycles (R7).
+   * - ``acq_trials``
+     - The first 10 of the 500 seeded trials of ``make acq-trials``, each bit-exact against the model, decisions
+       against the NumPy float search.
    * - ``top_smoke``
      - The whole block from the RF ports to host memory: both bands from the IF generator at +100 and -100 ppm through
        the front ends with DC removal, a notch and blanking on, C/A and LFSR-code channels in vector and scalar mode
        with the loop closed in hardware, a stop and restart as a new track, every dump record bit-exact against the C
        model fed with the same RF samples, every register of both C headers, SLVERR cases and the code RAM window.
+   * - ``top_acq``
+     - A job through the acquisition registers on a band-0 C/A signal from the IF generator: bin and result records
+       in host memory bit-exact against the acquisition model, the peak at the generated code phase and Doppler.
+   * - ``top_notch``
+     - A CW tone 700 kHz from a tracked C/A channel's carrier at a jammer-to-signal ratio of 35.8 dB, both notches
+       on: convergence within the stated bound, every dump bit-exact, prompt power within 1 dB of a clean model run.
+   * - ``top_lock``
+     - Lock state, C/N0 and loss of lock at the top level through the tracking registers.
+   * - ``top_epoch``
+     - Epoch record sets in the measurement ring against the epoch model: all 72 channels and a partial set, a code
+       wrap, dump and epoch on one sample, a front-end overflow during an epoch, a band reset with an epoch open, a
+       scalar to vector switch through the registers. Listed as a known failure.
+   * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
+     - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
+       model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
+       of 72 scalar channels (R1), and a 2 ms slice of the all-channel run. All six stop at start-up on a front-end
+       assertion and are listed as known failures, so none of their checks has run.
 
 Formal and mutants
 ------------------
@@ -89,23 +144,12 @@ its named test on a copy of the tree. ``dv/mutants/waived.txt`` holds at most tw
 ``dv/mutants/known_survivors.txt`` lists each survivor that has neither a killing test nor an equivalence proof, as a
 known issue. ``make mutant-proof`` runs an eqy proof of one row, outside CI.
 
-Planned
--------
+Long runs
+---------
 
-These cases are written down for units that are not built yet.
+These targets measure figures that do not fit the CI time. ``make test`` runs a fixed slice of each.
 
-* Acquisition cycle count of the target case (one C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums) against
-  2.0 million cycles, and 500 seeded trials against the NumPy floating-point search.
-* Full-scale acquisition of the largest non-coherent job and of a four-block all-coherent 8,192-point job, every
-  table bit-exact against the model (no wrap of the 2 x 20-bit coherent sums or the 38-bit accumulator).
-* Windowed acquisition of an L5-length memory code with the replica start chip and the zero-padded half-block mode.
-* Two capture jobs queued back to back on the same block, the second ending late with the captured index reported.
-* A band reset during a capture: the capture ends with its status and jobs of the other band proceed.
-* Epochs with a partial channel set, with a channel stopped between the epoch sample and its latch, and with a band
-  reset while an epoch is open after a long run (indices near 4.8 billion): the open epoch completes with absent
-  entries for that band, the band is reported absent until a new epoch offset is committed, and epochs of the other
-  band keep completing.
-* A front-end overflow during a measurement epoch: the latch is marked invalid and the epoch completes.
-* Top level: both bands driven by the IF generator with sample clocks 100 ppm off the core, all 72 channels active
-  for 50 ms with no sample dropped, every dump in host memory bit-exact against the model, and for every scalar update
-  the sample at which it takes effect and the core cycles from dump to first use against 10 us.
+* ``make acq-trials``: the 500 seeded acquisition trials at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
+  every result bit-exact against the model and the decision agreement with the NumPy float search.
+* ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
+* ``make top-r1``: 20 ms of the all-channel update latency measurement.

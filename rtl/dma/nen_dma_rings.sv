@@ -127,12 +127,20 @@ module nen_dma_rings
     end
   end
 
+  // A record port waits while the staging area of its running ring is full, so a burst of records
+  // (an epoch set) is paced by the AXI master instead of dropped. Dumps are never held.
+  logic [RecordPorts-1:0] port_held;
+
+  for (genvar p = 0; p < RecordPorts; p++) begin : g_port_held
+    assign port_held[p] = stage_full[port_ring(p)] && (state_q[port_ring(p)] == RingRunning);
+  end
+
   nen_arb_rr #(
       .N(RecordPorts)
   ) u_port_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        ((dump_valid_i || !live_q) ? '0 : rec_valid_i),
+      .req_i        ((dump_valid_i || !live_q) ? '0 : (rec_valid_i & ~port_held)),
       .grant_o      (port_grant),
       .grant_index_o(port_index)
   );
