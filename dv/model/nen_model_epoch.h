@@ -1,0 +1,74 @@
+#ifndef NEN_MODEL_EPOCH_H
+#define NEN_MODEL_EPOCH_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define NEN_EPOCH_CHANNELS 72
+#define NEN_EPOCH_BAND_CHANNELS 36
+#define NEN_EPOCH_RECORDS (1 + NEN_EPOCH_CHANNELS)
+#define NEN_EPOCH_RECORD_WORDS 8 /* 64-bit words of a 64-byte record, word 0 holds beat 0 bits 63:0 */
+
+enum nen_epoch_entry {
+  NEN_ENTRY_PRESENT = 0,
+  NEN_ENTRY_DISABLED = 1,
+  NEN_ENTRY_STOPPED = 2,
+  NEN_ENTRY_NOT_STARTED = 3,
+  NEN_ENTRY_BAND_LOST = 4,
+  NEN_ENTRY_CUT = 5
+};
+
+/* one channel's entry as the lane hands it over, before band loss or a cut replaces it */
+typedef struct {
+  unsigned kind;
+  unsigned locked;
+  unsigned generation;
+  unsigned mode;
+  unsigned valid, gap, overflow, overrun, blanked;
+  unsigned band_gen;
+  uint64_t code_frac;
+  uint16_t code_chip;
+  uint32_t code_epoch;
+  uint32_t carr_phase;
+  int32_t carr_whole;
+  uint32_t dump_count;
+} nen_epoch_entry_t;
+
+/* time base value, band-0 samples with a 32-bit fraction */
+typedef struct {
+  uint64_t whole;
+  uint32_t frac;
+} nen_epoch_time_t;
+
+typedef struct {
+  uint32_t number;
+  uint64_t index[2];
+  unsigned lost[2];     /* band reported absent */
+  unsigned cut;
+  unsigned measured[2]; /* entry time of the band known */
+  unsigned damaged[2];  /* the epoch sample was a gap or an overflow fill */
+  nen_epoch_time_t at[2];
+  unsigned skew_known;
+  int64_t skew;
+  int have[NEN_EPOCH_CHANNELS];
+  nen_epoch_entry_t entry[NEN_EPOCH_CHANNELS];
+} nen_epoch_set_t;
+
+void nen_epoch_set_init(nen_epoch_set_t *set, uint32_t number, uint64_t band0_index, uint64_t band1_index);
+int nen_epoch_band(unsigned channel);
+void nen_epoch_set_entry(nen_epoch_set_t *set, unsigned channel, const nen_epoch_entry_t *entry);
+
+/* the entry that the record set carries for a channel, after band loss and cut */
+void nen_epoch_final_entry(const nen_epoch_set_t *set, unsigned channel, nen_epoch_entry_t *out);
+
+/* record k of the set: 0 is the epoch record, 1 + c the latch record of channel c */
+void nen_epoch_pack(const nen_epoch_set_t *set, int k, uint64_t words[NEN_EPOCH_RECORD_WORDS]);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,25 @@
+package nen_model_epoch_dpi;
+
+  import "DPI-C" function chandle nen_model_epoch_new(input int number, input longint band0_index,
+                                                      input longint band1_index);
+  import "DPI-C" function void nen_model_epoch_free(input chandle h);
+  import "DPI-C" function void nen_model_epoch_entry(
+    input chandle h, input int channel, input int kind, input int locked, input int generation, input int mode,
+    input int flags, input longint code_frac, input int code_chip, input int code_epoch, input int carr_phase,
+    input int carr_whole, input int dump_count);
+  import "DPI-C" function void nen_model_epoch_absence(input chandle h, input int lost0, input int lost1,
+                                                       input int cut);
+  import "DPI-C" function void nen_model_epoch_time(input chandle h, input int band, input int measured,
+                                                    input int damaged, input longint whole, input int frac);
+  import "DPI-C" function void nen_model_epoch_skew(input chandle h, input int known, input longint skew);
+  import "DPI-C" function int nen_model_epoch_final_kind(input chandle h, input int channel);
+  import "DPI-C" function longint nen_model_epoch_word(input chandle h, input int record, input int word);
+
+  localparam int EntryPresent = 0;
+  localparam int EntryDisabled = 1;
+  localparam int EntryStopped = 2;
+  localparam int EntryNotStarted = 3;
+  localparam int EntryBandLost = 4;
+  localparam int EntryCut = 5;
+
+endpackage

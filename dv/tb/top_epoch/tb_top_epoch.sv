@@ -1,0 +1,887 @@
+module tb_top_epoch;
+
+  timeunit 1ps; timeprecision 1fs;
+
+  import nen_pkg::*;
+  import nen_model_dpi::*;
+  import nen_model_epoch_dpi::*;
+  import nen_gen_dpi::*;
+
+  localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int unsigned Bands = 2;
+  localparam int unsigned Channels = 72;
+  localparam int unsigned IrqLines = 6;
+  localparam longint StartBlock = 4;
+  localparam longint NoEnd = 64'h7fff_ffff_ffff_ffff;
+
+  // Epoch schedule of the first group, 16 blocks apart. The band-1 sample lies 1,000 samples after
+  // the band-0 one. Epoch k sits at block 24 + 16 k of band 0.
+  localparam longint EpochFirst = 24 * 512;
+  localparam longint EpochPeriod = 16 * 512;
+  localparam longint Band1Offset = 1000;
+  localparam int unsigned GroupEpochs = 9;  // epochs 0 to 8 of the first group, the last one cut
+  localparam int unsigned WrapEpoch = 1;  // code wrap, dump and epoch on one sample
+  localparam int unsigned StopAfter = 1;  // channels stopped between epochs 1 and 2
+  localparam int unsigned OverflowEpoch = 3;  // band-1 overflow in the integrations of epoch 3
+  localparam int unsigned ResetAfter = 3;  // band-1 reset between the samples of epochs 3 and 4
+  localparam int unsigned DisableAfter = 6;  // schedule disabled between the samples of epochs 6 and 7
+  localparam longint SwitchIndex = EpochFirst + 2 * EpochPeriod + 3000;  // scalar to vector, channel 13
+  localparam longint OverflowIndex = EpochFirst + OverflowEpoch * EpochPeriod - 800;  // band 1
+  localparam int unsigned OverflowEdges = 80;
+  localparam longint ModelSkip = OverflowIndex + 40;  // the overflow fill the model is given
+  localparam longint Margin = 3;  // blocks between a host action and an epoch sample
+
+  localparam string Band0Args = {
+    "--seed 41 --ppm 100 --ca prn=5,cn0=50,dopp=1500,code=966.3 ",
+    "--ca prn=12,cn0=47,dopp=-2200,code=600.6"
+  };
+  localparam string Band1Args = "--seed 42 --ppm -100 --mem cn0=52,dopp=-900,code=40.4,carrier=1176.45e6,ppb=1,chips=";
+
+  // record rings in host memory
+  localparam logic [63:0] DumpRingBase = 64'h0000_0040_0010_0000;
+  localparam int unsigned DumpRingLog2 = 17;
+  localparam logic [63:0] EpochRingBase = 64'h0000_0040_0080_0000;
+  localparam int unsigned EpochRingLog2 = 18;
+
+  // ==========================================================================
+  // CLOCKS, RESET AND DUT
+  // ==========================================================================
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle;
+  longint run_cycle;  // first cycle with rst_n high, cycle 0 of the time base
+
+  always #(1302.083ps) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic [Bands-1:0] sample_clk;
+  logic [Bands-1:0] sample_rst_n;
+  logic [Bands-1:0] rf_valid;
+  sample_t rf_sample[Bands];
+  logic [Bands-1:0][SampleRailWidth-1:0] rf_i;
+  logic [Bands-1:0][SampleRailWidth-1:0] rf_q;
+
+  nen_rf_driver #(
+      .PPM (100.0),
+      .SEED(13)
+  ) u_rf0 (
+      .clk_o   (sample_clk[0]),
+      .rst_no  (sample_rst_n[0]),
+      .valid_o (rf_valid[0]),
+      .sample_o(rf_sample[0])
+  );
+
+  nen_rf_driver #(
+      .PPM (-100.0),
+      .SEED(14)
+  ) u_rf1 (
+      .clk_o   (sample_clk[1]),
+      .rst_no  (sample_rst_n[1]),
+      .valid_o (rf_valid[1]),
+      .sample_o(rf_sample[1])
+  );
+
+  for (genvar b = 0; b < Bands; b++) begin : g_rf
+    assign rf_i[b] = rf_sample[b].i;
+    assign rf_q[b] = rf_sample[b].q;
+  end
+
+  axil_req_t                     axil_req;
+  axil_rsp_t                     axil_rsp;
+  axi_req_t                      axi_req;
+  axi_rsp_t                      axi_rsp;
+  logic                          pps;
+  logic      [PpsErrorWidth-1:0] pps_error;
+  logic      [   IrqLines-1:0]   irq;
+
+  nen_axil_host #(
+      .SEED(17)
+  ) u_host (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (axil_req),
+      .rsp_i (axil_rsp)
+  );
+
+  nen_axi_mem #(
+      .SEED(18)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  nen_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .sample_clk_i (sample_clk),
+      .sample_rst_ni(sample_rst_n),
+      .rf_valid_i   (rf_valid),
+      .rf_i_i       (rf_i),
+      .rf_q_i       (rf_q),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .axil_req_i   (axil_req),
+      .axil_rsp_o   (axil_rsp),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .event_i      ('0),
+      .pps_o        (pps),
+      .pps_error_o  (pps_error),
+      .irq_o        (irq)
+  );
+
+  // ==========================================================================
+  // CHECKS
+  // ==========================================================================
+  int unsigned checks;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
+  endfunction
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", WatchdogCycles);
+  end
+
+  `include "top_host.svh"
+
+  // ==========================================================================
+  // ARRIVAL OF EPOCH SAMPLES
+  // ==========================================================================
+  // Core cycle of the sample clock edge that captured each watched index, per band and band era.
+  int     era[Bands];
+  longint arrival[longint];
+
+  function automatic longint arrival_key(int b, int e, longint index);
+    return (longint'(b) << 62) | (longint'(e) << 56) | index;
+  endfunction
+
+  for (genvar b = 0; b < Bands; b++) begin : g_arrival
+    always @(posedge sample_clk[b]) begin
+      longint index;
+      // the driver advances its index at this edge, so the sample captured here is one behind
+      #1ps;
+      index = ((b == 0) ? u_rf0.index : u_rf1.index) - 1;
+      if (index >= 0 && !arrival.exists(arrival_key(b, era[b], index))) begin
+        arrival[arrival_key(b, era[b], index)] = cycle;
+      end
+    end
+  end
+
+  // time base value in 2^-32 sample at core cycle m, nominal rate and no steering
+  function automatic logic [95:0] time_base(longint m);
+    longint ticks = m - run_cycle - 4;
+    if (ticks < 0) ticks = 0;
+    return 96'(ticks) << 29;
+  endfunction
+
+  // ==========================================================================
+  // TRACKS
+  // ==========================================================================
+  typedef struct {
+    int          channel;
+    int          band;
+    int          era;
+    chan_cfg_t   cfg;
+    loop_coef_t  coef;
+    int          generation;
+    longint      end_index;    // band index from which the track no longer latches
+    int          end_kind;     // entry once it has ended
+    longint      model_end;    // the model runs to here
+    longint      complete;     // dumps closing before here must be in host memory
+    bit          compare;      // dumps compared bit-exact
+    bit          has_command;
+    chandle      model;
+    dump_t       hw[$];
+    dump_t       want[$];
+    epoch_latch_t latch[$];
+    int          latch_mode[$];
+    int          latch_gen[$];
+  } track_t;
+
+  track_t tracks[$];
+  int generation[Channels];
+  chandle fe_model[Bands];
+  chandle ring_model[Bands];
+  chandle era_ring[Bands][2];
+  chandle loop_model;
+  longint fed[Bands];
+  block_flags_t model_block_flags[Bands];
+  int band_gen[Bands];
+  longint first_index[Bands][2];
+  longint reset_index;  // band-1 index when its reset came
+
+  typedef struct {
+    int     group;
+    int     number;
+    longint index[Bands];
+    int     state[Bands];  // 0 normal, 1 lost after the lanes took it, 2 lost, 3 cut
+    bit     cut;
+    int     band_era[Bands];
+  } set_t;
+
+  set_t sets[$];
+  longint group_first[2];
+  longint group_offset[2];
+  longint disable_cycle;
+
+  function automatic byte unsigned rf_byte(int b, longint k);
+    return (b == 0) ? u_rf0.sample_at(k) : u_rf1.sample_at(k);
+  endfunction
+
+  // The front-end model takes the entries the hardware popped, from the first one. The model is
+  // told of one overflow fill inside the burst, so the block carries the flag.
+  function automatic void feed(int b, longint upto);
+    longint index;
+    byte unsigned sample;
+    int flags;
+    while (fed[b] < upto) begin
+      if (!(b == 1 && era[1] == 0 && fed[b] == ModelSkip)) begin
+        byte unsigned s = rf_byte(b, fed[b]);
+        void'(nen_model_fe_entry(fe_model[b], fed[b], 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
+      end
+      while (nen_model_fe_pop(fe_model[b], index, sample, flags) != 0) begin
+        nen_model_ring_write(ring_model[b], index, sample);
+        model_block_flags[b].gap |= flags[0];
+        model_block_flags[b].overflow |= flags[1];
+        model_block_flags[b].blanked |= flags[2];
+        if (index % 512 == 511) begin
+          nen_model_ring_flags(ring_model[b], index / 512, int'(model_block_flags[b].gap),
+                               int'(model_block_flags[b].overflow), 0, int'(model_block_flags[b].blanked),
+                               band_gen[b]);
+          model_block_flags[b] = '0;
+        end
+      end
+      fed[b]++;
+    end
+  endfunction
+
+  function automatic longint epoch_index(int group, int number, int b);
+    return group_first[group] + longint'(number) * EpochPeriod + ((b == 1) ? group_offset[group] : 0);
+  endfunction
+
+  // Runs a model track to sample t, closing the scalar loop at every dump.
+  function automatic void run_to(int k, longint t);
+    dump_t d;
+    loop_update_t u;
+    int r;
+    epoch_latch_t l;
+    forever begin
+      r = nen_model_chan_run(tracks[k].model, era_ring[tracks[k].band][tracks[k].era], t);
+      check(r >= 0, $sformatf("channel %0d: model run failed", tracks[k].channel));
+      while (model_dump_pop(tracks[k].model, d)) begin
+        tracks[k].want.push_back(d);
+        if (d.mode != ModeVector) begin
+          check(model_loop_dump(loop_model, d, u) == 1, $sformatf("channel %0d: no model update", d.channel));
+          void'(nen_model_chan_update(tracks[k].model, int'(u.generation), int'(u.carr_correction),
+                                      longint'(signed'(u.code_correction))));
+        end
+      end
+      while (model_latch_pop(tracks[k].model, l)) tracks[k].latch.push_back(l);
+      if (r != RunWait) break;
+    end
+  endfunction
+
+  // The model follows each epoch sample to the sample after it, where the mode and generation in
+  // force at the epoch sample are read.
+  function automatic void run_model(int k);
+    longint targets[$];
+    chandle h = nen_model_chan_new(tracks[k].channel);
+    tracks[k].model = h;
+    check(model_chan_start(h, tracks[k].cfg) == 0, "model start");
+    nen_model_chan_set_generation(h, tracks[k].generation);
+    if (tracks[k].cfg.mode != ModeVector) begin
+      model_loop_coef(loop_model, tracks[k].channel, tracks[k].coef);
+      nen_model_loop_commit(loop_model, tracks[k].channel, tracks[k].generation);
+    end
+    if (tracks[k].has_command) begin
+      check(nen_model_chan_command(h, SwitchIndex, 0, 0, 0, 0, 0, 0, 1, int'(ModeVector), 13) == 0,
+            "model command");
+    end
+    foreach (sets[s]) begin
+      longint index = sets[s].index[tracks[k].band];
+      if (sets[s].band_era[tracks[k].band] != tracks[k].era) continue;
+      if (index < longint'(tracks[k].cfg.start_block) * 512 || index >= tracks[k].model_end) continue;
+      check(nen_model_chan_epoch(h, index, sets[s].number) == 0, "model epoch");
+      targets.push_back(index);
+    end
+    targets.sort();
+    foreach (targets[j]) begin
+      run_to(k, targets[j] + 1);
+      tracks[k].latch_mode.push_back(int'(nen_model_state_field(h, StateMode)));
+      tracks[k].latch_gen.push_back(int'(nen_model_state_field(h, StateGeneration)));
+      check(tracks[k].latch.size() == j + 1, $sformatf(
+            "channel %0d: model gave %0d latches by epoch sample %0d", tracks[k].channel,
+            tracks[k].latch.size(), targets[j]));
+    end
+    run_to(k, tracks[k].model_end);
+  endfunction
+
+  // ==========================================================================
+  // EXPECTED ENTRIES
+  // ==========================================================================
+  // The track that decides a channel's entry at band index I of band era e: the last one started
+  // at or before it.
+  function automatic int track_at(int channel, int e, longint index);
+    int found = -1;
+    foreach (tracks[k]) begin
+      if (tracks[k].channel != channel) continue;
+      if (tracks[k].era < e || (tracks[k].era == e && longint'(tracks[k].cfg.start_block) * 512 <= index))
+        found = k;
+    end
+    return found;
+  endfunction
+
+  function automatic int entry_kind(int channel, int e, longint index);
+    int k = track_at(channel, e, index);
+    if (k < 0) return EntryDisabled;
+    if (tracks[k].era == e && index < tracks[k].end_index) return EntryPresent;
+    return tracks[k].end_kind;
+  endfunction
+
+  function automatic void add_entry(chandle h, int channel, int e, longint index);
+    int kind = entry_kind(channel, e, index);
+    int k;
+    int flags;
+    epoch_latch_t l;
+    bit found = 1'b0;
+    if (kind != EntryPresent) begin
+      nen_model_epoch_entry(h, channel, kind, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      return;
+    end
+    k = track_at(channel, e, index);
+    foreach (tracks[k].latch[j]) begin
+      if (longint'(tracks[k].latch[j].index) == index) begin
+        l = tracks[k].latch[j];
+        flags = {l.flags.band_gen, 3'b0, l.flags.blanked, l.flags.overrun, l.flags.overflow, l.flags.gap,
+                 l.flags.valid};
+        nen_model_epoch_entry(h, channel, EntryPresent, 0, tracks[k].latch_gen[j], tracks[k].latch_mode[j],
+                              flags, longint'(l.code_frac), int'(l.code_chip), int'(l.code_epoch),
+                              int'(l.carr_phase), int'(l.carr_whole), int'(l.dump_count));
+        found = 1'b1;
+      end
+    end
+    check(found, $sformatf("channel %0d: no model latch at %0d", channel, index));
+  endfunction
+
+  // ==========================================================================
+  // EPOCH RECORDS
+  // ==========================================================================
+  int unsigned epoch_records;
+  int unsigned present_latches;
+  int unsigned invalid_latches;
+  int unsigned absent_count[6];
+
+  function automatic logic [127:0] model_beat(chandle h, int record, int beat);
+    return {64'(nen_model_epoch_word(h, record, 2 * beat + 1)), 64'(nen_model_epoch_word(h, record, 2 * beat))};
+  endfunction
+
+  // An entry time must lie between the capture edge of its sample and a bound on the crossing and
+  // front-end latency, since the exact cycle is internal to the block.
+  localparam longint EntryLatencyMax = 400;
+
+  task automatic check_sets(longint wr_ptr);
+    longint offset = 0;
+    foreach (sets[s]) begin
+      chandle h = nen_model_epoch_new(sets[s].number, sets[s].index[0], sets[s].index[1]);
+      bit measured[Bands];
+      logic [95:0] at[Bands];
+      record_t r;
+      nen_model_epoch_absence(h, int'(sets[s].state[0] != 0 && sets[s].state[0] != 3),
+                              int'(sets[s].state[1] != 0 && sets[s].state[1] != 3), int'(sets[s].cut));
+      for (int c = 0; c < Channels; c++) begin
+        int b = (c >= 36) ? 1 : 0;
+        int e = sets[s].band_era[b];
+        longint index = sets[s].index[b];
+        if (sets[s].state[b] == 0) add_entry(h, c, e, index);
+        else if (sets[s].state[b] == 1 && entry_kind(c, e, index) == EntryDisabled)
+          nen_model_epoch_entry(h, c, EntryDisabled, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      end
+
+      // the band's sample reached the core after the epoch opened and before a later commit
+      for (int b = 0; b < Bands; b++) begin
+        longint key = arrival_key(b, sets[s].band_era[b], sets[s].index[b]);
+        measured[b] = sets[s].state[b] == 0 && arrival.exists(key) &&
+            (sets[s].group == 1 || arrival[key] + EntryLatencyMax < disable_cycle);
+        nen_model_epoch_time(h, b, int'(measured[b]), 0, 0, 0);
+      end
+      nen_model_epoch_skew(h, int'(measured[0] && measured[1]), 0);
+
+      check(offset + 64 * 73 <= wr_ptr, $sformatf("epoch ring holds %0d bytes, set %0d missing", wr_ptr, s));
+      for (int k = 0; k < 73; k++) begin
+        for (int beat = 0; beat < RecordBeats; beat++) begin
+          r[beat] = u_mem.read_beat(EpochRingBase + offset + 16 * beat);
+        end
+        check(r[0][31:16] == 16'(epoch_records), $sformatf(
+              "epoch ring record %0d has sequence %0d", epoch_records, r[0][31:16]));
+        for (int beat = 0; beat < RecordBeats; beat++) begin
+          logic [127:0] want = model_beat(h, k, beat);
+          logic [127:0] mask = '1;
+          if (beat == 0) mask[31:16] = '0;
+          if (k == 0 && beat == 1) mask[127:64] = '0;
+          if (k == 0 && beat >= 2) mask[95:0] = '0;
+          check((r[beat] & mask) == (want & mask), $sformatf(
+                "group %0d epoch %0d record %0d beat %0d: %h, model %h (differs in %h)", sets[s].group,
+                sets[s].number, k, beat, r[beat], want, (r[beat] ^ want) & mask));
+        end
+        if (k == 0) begin
+          at[0] = r[2][95:0];
+          at[1] = r[3][95:0];
+          for (int b = 0; b < Bands; b++) begin
+            if (measured[b]) begin
+              longint m = arrival[arrival_key(b, sets[s].band_era[b], sets[s].index[b])];
+              check(at[b] >= time_base(m - 2) && at[b] <= time_base(m + EntryLatencyMax), $sformatf(
+                    "group %0d epoch %0d band %0d: entry time %h, sample captured at time %h",
+                    sets[s].group, sets[s].number, b, at[b], time_base(m)));
+            end
+          end
+          if (measured[0] && measured[1]) begin
+            check(r[1][127:64] == 64'(at[1] - at[0]), $sformatf(
+                  "group %0d epoch %0d: skew %h, entry times differ by %h", sets[s].group, sets[s].number,
+                  r[1][127:64], 64'(at[1] - at[0])));
+          end
+        end else begin
+          int kind = nen_model_epoch_final_kind(h, k - 1);
+          absent_count[kind]++;
+          if (kind == EntryPresent) begin
+            present_latches++;
+            if (!r[0][32]) invalid_latches++;
+          end
+        end
+        epoch_records++;
+        offset += 64;
+      end
+      $display("group %0d epoch %0d at %0d / %0d: 73 records bit-exact", sets[s].group, sets[s].number,
+               sets[s].index[0], sets[s].index[1]);
+      nen_model_epoch_free(h);
+    end
+    check(offset == wr_ptr, $sformatf("epoch ring holds %0d bytes, expected %0d", wr_ptr, offset));
+  endtask
+
+  // ==========================================================================
+  // DUMP RECORDS
+  // ==========================================================================
+  int unsigned dump_records;
+
+  task automatic read_dump_ring();
+    logic [31:0] wr_ptr;
+    logic [31:0] data;
+    rd(ring_reg(0, 32'h14), wr_ptr);
+    rd(ring_reg(0, 32'h1C), data);
+    check(data == 0, $sformatf("dump ring dropped %0d records", data));
+    for (longint offset = 0; offset < longint'(wr_ptr); offset += 64) begin
+      record_t r;
+      bit [15:0] seq;
+      dump_t d;
+      int k;
+      for (int beat = 0; beat < RecordBeats; beat++) r[beat] = u_mem.read_beat(DumpRingBase + offset + 16 * beat);
+      check(r[0][7:0] == 8'h01, $sformatf("dump ring record at %0d has type %h", offset, r[0][7:0]));
+      d = decode_dump(r, seq);
+      check(seq == 16'(dump_records), $sformatf("dump record %0d has sequence %0d", dump_records, seq));
+      k = -1;
+      foreach (tracks[j]) if (tracks[j].channel == int'(d.channel) && tracks[j].generation == int'(d.generation)) k = j;
+      check(k >= 0, $sformatf("dump of channel %0d generation %0d, never started", d.channel, d.generation));
+      tracks[k].hw.push_back(d);
+      dump_records++;
+    end
+  endtask
+
+  function automatic void compare_dumps(int k);
+    check(tracks[k].hw.size() <= tracks[k].want.size(), $sformatf(
+          "channel %0d: %0d dumps in host memory, model has %0d", tracks[k].channel, tracks[k].hw.size(),
+          tracks[k].want.size()));
+    foreach (tracks[k].hw[j]) begin
+      check(same_dump(tracks[k].hw[j], tracks[k].want[j]), $sformatf(
+            "channel %0d dump %0d:\n  got   %s\n  model %s", tracks[k].channel, j, dump_text(tracks[k].hw[j]),
+            dump_text(tracks[k].want[j])));
+    end
+    foreach (tracks[k].want[j]) begin
+      if (longint'(tracks[k].want[j].index) < tracks[k].complete)
+        check(j < tracks[k].hw.size(), $sformatf("channel %0d: model dump %0d at %0d missing", tracks[k].channel,
+                                                 j, tracks[k].want[j].index));
+    end
+  endfunction
+
+  // ==========================================================================
+  // STIMULUS HELPERS
+  // ==========================================================================
+  // Vector track on a code with random NCO settings, not on any signal.
+  function automatic chan_cfg_t random_cfg(int b, longint start_block);
+    chan_cfg_t cfg = '0;
+    int prn_stages[6][2] = '{'{2, 6}, '{3, 7}, '{4, 8}, '{1, 9}, '{5, 6}, '{1, 8}};
+    int pick = $urandom_range(0, 5);
+    cfg.code = (b == 0 || $urandom_range(0, 1) == 0) ? ca_code(prn_stages[pick][0], prn_stages[pick][1]) :
+        short_code();
+    default_taps(cfg);
+    cfg.mode = ModeVector;
+    cfg.int_periods = IntPeriodsWidth'((cfg.code.length == 127) ? $urandom_range(1, 4) : $urandom_range(1, 2));
+    cfg.first_dump_epoch = 32'($urandom_range(1, 2));
+    cfg.carr_step = CarrPhaseWidth'($urandom_range(0, 900_000) - 450_000);
+    cfg.carr_phase = $urandom();
+    cfg.code_step = CodeFracWidth'(longint'((ChipRate / SampleRate) * 281474976710656.0) + longint'($urandom_range(
+                                   0, 1_000_000_000)) - 500_000_000);
+    cfg.code_chip = CodeChipWidth'($urandom_range(0, int'(cfg.code.length) - 1));
+    cfg.code_frac = {16'($urandom()), 32'($urandom())};
+    cfg.start_block = block_num_t'(start_block);
+    cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
+    return cfg;
+  endfunction
+
+  // Code phase at the start block chosen so that the code wraps exactly at sample t, and the first
+  // dump closes there: the phase advances by the code step every sample until no correction comes.
+  function automatic chan_cfg_t wrap_at(chan_cfg_t cfg, longint t);
+    longint span = t - longint'(cfg.start_block) * 512;
+    longint period = longint'(cfg.code.length) << 48;
+    longint advance = span * longint'(cfg.code_step);
+    longint start = (period - advance % period) % period;
+    chandle probe = nen_model_chan_new(99);
+    cfg.code_chip = CodeChipWidth'(start >>> 48);
+    cfg.code_frac = CodeFracWidth'(start);
+    cfg.first_dump_epoch = 32'((start + advance) / period);
+    cfg.int_periods = 1;
+    cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
+    check(model_chan_start(probe, cfg) == 0, "probe start");
+    check(nen_model_chan_epoch_sample(probe, int'(cfg.first_dump_epoch), 200_000) == t, $sformatf(
+          "code wrap of the probe at %0d, wanted %0d", nen_model_chan_epoch_sample(
+          probe, int'(cfg.first_dump_epoch), 200_000), t));
+    return cfg;
+  endfunction
+
+  function automatic void add_track(int channel, chan_cfg_t cfg, bit compare, int band_era);
+    track_t t;
+    t.channel = channel;
+    t.band = (channel >= 36) ? 1 : 0;
+    t.era = band_era;
+    t.cfg = cfg;
+    t.coef = make_coef((t.band == 0) ? 1575.42e6 : 1176.45e6, 1.0e-3);
+    t.generation = ++generation[channel];
+    t.end_index = NoEnd;
+    t.end_kind = EntryDisabled;
+    t.model_end = NoEnd;
+    t.complete = NoEnd;
+    t.compare = compare;
+    t.has_command = 1'b0;
+    tracks.push_back(t);
+  endfunction
+
+  function automatic int last_track(int channel);
+    int found = -1;
+    foreach (tracks[k]) if (tracks[k].channel == channel) found = k;
+    return found;
+  endfunction
+
+  task automatic start_track(int k);
+    if (tracks[k].cfg.mode != ModeVector) write_coef(tracks[k].channel, tracks[k].coef);
+    stage_channel(tracks[k].cfg);
+    commit_channel(tracks[k].channel, CommitStart, tracks[k].generation);
+  endtask
+
+  task automatic wait_index(int b, longint index);
+    if (b == 0) while (u_rf0.index < index) @(posedge clk);
+    else while (u_rf1.index < index) @(posedge clk);
+  endtask
+
+  // The host action must fall between the samples of two epochs of the band, with a margin.
+  task automatic check_window(int b, longint after_index, longint before_index, string what);
+    longint block;
+    published_block(b, block);
+    check(block * 512 >= after_index + Margin * 512 && (block + Margin + 1) * 512 <= before_index, $sformatf(
+          "%s: band %0d published block %0d, outside the window from %0d to %0d", what, b, block, after_index,
+          before_index));
+  endtask
+
+  task automatic epoch_commit(bit enable, longint first, longint offset);
+    wr(RegEpochFirstLo, first[31:0]);
+    wr(RegEpochFirstHi, first[63:32]);
+    wr(RegEpochPeriod, 32'(EpochPeriod));
+    wr(RegEpochBand1Offset, offset[31:0]);
+    wr(RegTimeCtrl, {30'b0, enable, 1'b0});
+    wr(RegTimeCommit, 32'h8);
+  endtask
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  initial begin
+    string chips;
+    logic [31:0] data;
+    longint block;
+    longint before;
+    fe_cfg_t fe_cfg;
+    chan_cfg_t cfg;
+    int k;
+    int unsigned dropped_before;
+
+    #1ps rst_n = 1'b0;
+    chips = "";
+    for (int j = 0; j < 127; j++) chips = {chips, (model_code_chip(short_code(), 1'b0, j) != 0) ? "1" : "0"};
+    check(u_rf0.use_generator(Band0Args) == 0, "band 0 generator");
+    check(u_rf1.use_generator({Band1Args, chips}) == 0, "band 1 generator");
+
+    fe_cfg = '0;
+    fe_cfg.gain = 8'd32;
+    for (int b = 0; b < Bands; b++) begin
+      fe_model[b] = nen_model_fe_new();
+      era_ring[b][0] = nen_model_ring_new();
+      ring_model[b] = era_ring[b][0];
+      model_fe_commit(fe_model[b], fe_cfg);
+    end
+    loop_model = nen_model_loop_new();
+    group_first[0] = EpochFirst;
+    group_offset[0] = Band1Offset;
+
+    // Tracks of all 72 channels. Channels 0 and 13 follow PRN 5 on band 0 (13 scalar with the loop
+    // closed in hardware), channel 36 the short code on band 1. Channels 1 (vector) and 14 (scalar)
+    // on band 0 and 37 on band 1 have their code wrap and first dump on the sample of epoch 1.
+    for (int c = 0; c < Channels; c++) begin
+      automatic int b = (c >= 36) ? 1 : 0;
+      automatic longint wrap = EpochFirst + WrapEpoch * EpochPeriod + ((b == 1) ? Band1Offset : 0);
+      automatic real fs = SampleRate * (1.0 + ((b == 0) ? 100.0 : -100.0) * 1.0e-6);
+      if (c == 0 || c == 13)
+        cfg = truth_cfg(u_rf0.generator, 0, 0, fs, 1500.0, 1575.42e6, ca_code(1, 9),
+                        (c == 0) ? ModeVector : ModeScalar, 1, StartBlock);
+      else if (c == 36)
+        cfg = truth_cfg(u_rf1.generator, 0, 0, fs, -900.0, 1176.45e6, short_code(), ModeVector, 2, StartBlock);
+      else if (c == 1 || c == 14)
+        cfg = wrap_at(truth_cfg(u_rf0.generator, 1, 0, fs, -2200.0, 1575.42e6, ca_code(5, 6),
+                                (c == 1) ? ModeVector : ModeScalar, 1, StartBlock), wrap);
+      else if (c == 37)
+        cfg = wrap_at(random_cfg(1, StartBlock), wrap);
+      else cfg = random_cfg(b, StartBlock);
+      add_track(c, cfg, b == 0, 0);
+    end
+    tracks[13].has_command = 1'b1;
+
+    repeat (20) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    run_cycle = cycle;
+    repeat (200) @(posedge clk);
+
+    for (int b = 0; b < Bands; b++) fe_setup(b, fe_cfg);
+    ring_setup(0, DumpRingBase, DumpRingLog2);
+    ring_setup(1, EpochRingBase, EpochRingLog2);
+    foreach (tracks[j]) start_track(j);
+
+    // scalar to vector in mid-integration on channel 13, through the command queue
+    wr(RegCmdCtrl, {16'd13, 2'b0, 2'(ModeVector), 1'b0, 1'b1, 2'b0, 1'b0, 7'd13});
+    wr(RegCmdIndexLo, SwitchIndex[31:0]);
+    wr(RegCmdIndexHi, SwitchIndex[63:32]);
+    wr(RegCmdPush, 32'h0);
+
+    epoch_commit(1'b1, EpochFirst, Band1Offset);
+    for (int n = 0; n < GroupEpochs; n++) begin
+      set_t s;
+      s.group = 0;
+      s.number = n;
+      s.cut = n == GroupEpochs - 1;
+      for (int b = 0; b < Bands; b++) begin
+        s.index[b] = epoch_index(0, n, b);
+        s.band_era[b] = 0;
+      end
+      s.state[0] = s.cut ? 3 : 0;
+      s.state[1] = (n <= ResetAfter) ? 0 : (n == ResetAfter + 1) ? 1 : 2;
+      sets.push_back(s);
+    end
+
+    fork
+      u_rf0.release_reset();
+      u_rf1.release_reset();
+    join
+    $display("[cycle %0d] bands running", cycle);
+    repeat (2000) @(posedge clk);
+    for (int b = 0; b < Bands; b++) begin
+      rd(band_reg(b, RegFeDropped), data);
+      first_index[b][0] = longint'(data);
+      fed[b] = first_index[b][0];
+    end
+
+    // PARTIAL CHANNEL SET
+    // Channels 20 to 35 and 56 to 71 stop between epochs 1 and 2, leaving 40 of 72.
+    wait_index(1, epoch_index(0, StopAfter, 1) + (Margin + 2) * 512);
+    wait_index(0, epoch_index(0, StopAfter, 0) + (Margin + 2) * 512);
+    for (int b = 0; b < Bands; b++)
+      check_window(b, epoch_index(0, StopAfter, b), epoch_index(0, StopAfter + 1, b), "stops");
+    published_block(0, before);
+    for (int c = 20; c < Channels; c++) begin
+      if (c >= 36 && c < 56) continue;
+      k = last_track(c);
+      commit_channel(c, CommitStop, ++generation[c]);
+      tracks[k].end_index = epoch_index(0, StopAfter, tracks[k].band) + 1;
+    end
+    for (int b = 0; b < Bands; b++) begin
+      check_window(b, epoch_index(0, StopAfter, b), epoch_index(0, StopAfter + 1, b), "stops");
+    end
+    published_block(0, block);
+    for (int c = 20; c < Channels; c++) begin
+      if (c >= 36 && c < 56) continue;
+      k = last_track(c);
+      tracks[k].model_end = (block + 4) * 512;
+      tracks[k].complete = (before - 4) * 512;
+    end
+    $display("[cycle %0d] 32 channels stopped", cycle);
+
+    // OVERFLOW
+    // Band 1 runs at four times its rate for a few edges, more than the front end takes, so its
+    // FIFO drops samples in the integrations that epoch 3 latches.
+    rd(band_reg(1, RegFeDropped), data);
+    dropped_before = data;
+    wait_index(1, OverflowIndex);
+    u_rf1.set_ppm(3.0e6);
+    wait_index(1, OverflowIndex + OverflowEdges);
+    u_rf1.set_ppm(-100.0);
+    repeat (200) @(posedge clk);
+    rd(band_reg(1, RegFeDropped), data);
+    check(data > dropped_before, "no sample dropped in the band-1 burst");
+    rd(band_reg(1, RegFeOverflows), data);
+    check(data > 0, "no overflow fill on band 1");
+    $display("[cycle %0d] band 1 overflow, %0d overflow fills", cycle, data);
+
+    // BAND RESET
+    // Band 1 resets while epoch 4 is open. Its entries of epoch 4 that the lanes sent at once
+    // (stopped channels) stay, the rest are band lost, and band 1 stays absent from then on.
+    wait_index(1, epoch_index(0, ResetAfter, 1) + (Margin + 2) * 512);
+    check_window(1, epoch_index(0, ResetAfter, 1), epoch_index(0, ResetAfter + 1, 1), "band reset");
+    reset_index = u_rf1.index;
+    feed(1, reset_index);
+    for (int c = 36; c < Channels; c++) begin
+      k = last_track(c);
+      if (tracks[k].end_index == NoEnd) begin
+        tracks[k].end_index = reset_index;
+        tracks[k].end_kind = EntryStopped;
+      end
+      if (tracks[k].model_end > reset_index) tracks[k].model_end = reset_index;
+    end
+    era[1] = 1;
+    u_rf1.band_reset(20);
+    band_gen[1] = 1;
+    repeat (2000) @(posedge clk);
+    check(irq[3] == 1'b0, "channel interrupt line with nothing enabled");
+    rd(ChanBlock + RegChanIntStatus, data);
+    check(data[1] == 1'b1, $sformatf("band 1 time loss not flagged, channel interrupts %h", data));
+    rd(band_reg(1, RegBandStatus), data);
+    check(data[15:8] == 8'd1 && data[1], $sformatf("band 1 status %h after its reset", data));
+    rd(band_reg(1, RegFeDropped), data);
+    first_index[1][1] = longint'(data);
+    nen_model_fe_reset(fe_model[1], 1);
+    era_ring[1][1] = nen_model_ring_new();
+    ring_model[1] = era_ring[1][1];
+    model_block_flags[1] = '0;
+    fed[1] = first_index[1][1];
+    rd(TrackBlock + RegTrackEpochBands, data);
+    check(data == 32'h2, $sformatf("epoch bands %h with band 1 reset, expected band 1 absent", data));
+    $display("[cycle %0d] band 1 reset at index %0d, restarted from %0d", cycle, reset_index, first_index[1][1]);
+
+    // SCHEDULE DISABLED, THEN A NEW GROUP
+    // A commit between the samples of epochs 6 and 7 cuts epoch 8, which nen_time presents then.
+    wait_index(0, epoch_index(0, DisableAfter, 0) + (Margin + 2) * 512);
+    check_window(0, epoch_index(0, DisableAfter, 0), epoch_index(0, DisableAfter + 1, 0), "schedule disable");
+    epoch_commit(1'b0, EpochFirst, Band1Offset);
+    disable_cycle = cycle;
+    rd(TrackBlock + RegTrackEpochBands, data);
+    check(data == 32'h0, $sformatf("epoch bands %h after the commit, expected none absent", data));
+    wait_index(0, epoch_index(0, DisableAfter + 1, 0) + (Margin + 2) * 512);
+    rd(TrackBlock + RegTrackEpochCompleted, data);
+    check(data == GroupEpochs, $sformatf("%0d epochs completed, expected %0d", data, GroupEpochs));
+
+    // Band 1 comes back on a new offset, with four of its channels started again.
+    published_block(0, before);
+    published_block(1, block);
+    group_first[1] = (before + 24) * 512;
+    group_offset[1] = (block - before) * 512;
+    for (int c = 36; c < 40; c++) begin
+      add_track(c, random_cfg(1, block + 8), 1'b0, 1);
+      start_track(tracks.size() - 1);
+    end
+    epoch_commit(1'b1, group_first[1], group_offset[1]);
+    for (int n = 0; n < 2; n++) begin
+      set_t s;
+      s.group = 1;
+      s.number = n;
+      s.cut = 1'b0;
+      for (int b = 0; b < Bands; b++) begin
+        s.index[b] = epoch_index(1, n, b);
+        s.band_era[b] = b;
+        s.state[b] = 0;
+      end
+      sets.push_back(s);
+    end
+    $display("[cycle %0d] second group from %0d, band-1 offset %0d", cycle, group_first[1], group_offset[1]);
+
+    wait_index(0, epoch_index(1, 1, 0) + (Margin + 4) * 512);
+    wait_index(1, epoch_index(1, 1, 1) + (Margin + 4) * 512);
+
+    // RESULTS
+    rd(TrackBlock + RegTrackEpochCompleted, data);
+    check(data == sets.size(), $sformatf("%0d epochs completed, expected %0d", data, sets.size()));
+    rd(TrackBlock + RegTrackEpochDropped, data);
+    check(data == 0, $sformatf("%0d epochs dropped", data));
+    rd(TrackBlock + RegTrackEpochBands, data);
+    check(data == 0, $sformatf("epoch bands %h at the end", data));
+    rd(ring_reg(1, 32'h1C), data);
+    check(data == 0, $sformatf("epoch ring dropped %0d records", data));
+    rd(RegCmdStatus, data);
+    check(data[0] && data[6:4] == 3'd0 && data[14:8] == 7'd13 && data[31:16] == 16'd13, $sformatf(
+          "mode switch outcome %h, expected applied on channel 13", data));
+    rd(RegCmdStatusIndexLo, data);
+    check(longint'(data) == SwitchIndex, $sformatf("mode switch applied at %0d", data));
+    wr(RegCmdStatusPop, 32'h0);
+    rd(band_reg(0, RegFeGaps), data);
+    check(data == 0, $sformatf("band 0: %0d gaps", data));
+    rd(band_reg(0, RegFeOverflows), data);
+    check(longint'(data) == first_index[0][0] % 512, $sformatf("band 0: %0d overflow fills", data));
+    for (int b = 0; b < Bands; b++) begin
+      rd(band_reg(b, RegRingOverruns), data);
+      check(data == 0, $sformatf("band %0d: %0d ring overruns", b, data));
+    end
+
+    // model over every sample the hardware has had
+    published_block(0, block);
+    feed(0, (block + 1) * 512);
+    published_block(1, before);
+    feed(1, (before + 1) * 512);
+    foreach (tracks[j]) begin
+      automatic longint last = ((tracks[j].band == 0) ? block : before) + 1;
+      if (tracks[j].era == era[tracks[j].band]) begin
+        if (tracks[j].model_end > last * 512) tracks[j].model_end = last * 512;
+        if (tracks[j].complete > (last - 5) * 512) tracks[j].complete = (last - 5) * 512;
+      end
+      run_model(j);
+    end
+
+    rd(ring_reg(1, 32'h14), data);
+    check_sets(longint'(data));
+    read_dump_ring();
+    foreach (tracks[j]) if (tracks[j].compare) compare_dumps(j);
+
+    // the corner cases happened in the model as intended
+    foreach (tracks[j]) begin
+      if (tracks[j].channel inside {1, 14, 37} && tracks[j].era == 0) begin
+        check(tracks[j].latch.size() > WrapEpoch && tracks[j].latch[WrapEpoch].code_chip == 0 &&
+              tracks[j].latch[WrapEpoch].dump_count == 1 &&
+              tracks[j].latch[WrapEpoch].code_epoch == tracks[j].cfg.first_dump_epoch, $sformatf(
+              "channel %0d: no code wrap and dump at epoch %0d", tracks[j].channel, WrapEpoch));
+      end
+      if (tracks[j].channel == 13) begin
+        check(tracks[j].latch_mode[2] == int'(ModeScalar) && tracks[j].latch_mode[3] == int'(ModeVector),
+              "channel 13: mode switch not between epochs 2 and 3");
+      end
+    end
+    check(invalid_latches > 0, "no latch was marked invalid by the overflow");
+    check(absent_count[EntryBandLost] > 0 && absent_count[EntryCut] > 0 && absent_count[EntryDisabled] > 0 &&
+          absent_count[EntryStopped] > 0, $sformatf("absent entries by kind %p", absent_count));
+
+    $display("%0d epoch records (%0d present latches, %0d invalid; absent %p), %0d dump records", epoch_records,
+             present_latches, invalid_latches, absent_count, dump_records);
+    $display("%0d checks, %0d cycles", checks, cycle);
+    check(checks > 0, "no checks ran");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
