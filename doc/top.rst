@@ -3,7 +3,7 @@ Top level
 
 ``nen_top`` joins the units into the block that the interface chapter describes. Each band is one ``nen_band``: the
 front end, the sample ring, three correlator lanes and their pass scheduler. Everything else is shared by both bands:
-the memory-code RAM, the dump merge, the loop engine, the time base, the record DMA with the command queue, and two
+the memory-code RAM, the dump merge, the loop engine, the time base, the record DMA with the command queue, and the
 register blocks behind one address decoder. Every signal between units is a ``nen_pkg`` type, every port is connected
 by name, and ``CFG`` and the four bus types pass down unchanged.
 
@@ -29,8 +29,107 @@ A sample travels as follows.
 * The band's time-lost pulse (a band reset) goes to the band's three lanes, which stop their contexts, and to the
   command queue, which flushes the band's channels.
 * ``nen_time`` offers each measurement epoch to all six lanes, band 0 with the band-0 index and band 1 with the
-  band-1 index, and moves to the next epoch once every lane has taken it. Its event records enter the measurement
+  band-1 index, and moves to the next epoch once every lane's slice has taken it. Its event records enter the measurement
   ring through record port 1 of ``nen_dma``.
+
+Registered crossings
+~~~~~~~~~~~~~~~~~~~~
+
+The lanes are placed apart from the shared units, so every handshake between a lane and a shared unit passes a
+register slice in ``nen_lane_crossing``, which sits between the two bands and the shared units in ``nen_top``. No
+path runs through logic of both sides in one cycle. Valid and ready handshakes use ``nen_slice``, a two-entry skid
+buffer with full throughput whose input ready, output valid and output data are all registers. The code RAM port
+uses ``nen_slice_grant``, which keeps the fixed read latency that ``nen_code`` relies on. Loop updates are never
+refused, so a plain register stage serves them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Crossing
+     - Direction
+     - Slice
+     - Timing seen at the lane
+   * - code RAM requests and grants
+     - lane to ``nen_code_ram`` ports 0 to 5 and back
+     - ``nen_slice_grant`` per lane
+     - grant two or more cycles after the request, one grant per three cycles, read data ``CodeRamReadLatency``
+       (3) cycles after the lane's grant as before
+   * - dumps
+     - lane to ``nen_dump_merge``
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - loop updates
+     - ``nen_loop`` to the owning lane
+     - register stage, the lane decoded ahead of it
+     - one cycle more
+   * - NCO commands
+     - ``nen_dma`` to lane
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - command outcomes
+     - lane to ``nen_dma``
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - channel commits
+     - ``nen_regs_chan`` to lane
+     - one ``nen_slice`` carrying the commit and its lane
+     - one cycle more
+   * - epoch offers
+     - ``nen_time`` to every lane
+     - ``nen_slice`` per lane
+     - one cycle more
+   * - epoch latches
+     - lane to the epoch gatherer
+     - ``nen_slice`` per lane
+     - one cycle more
+
+A slice takes an offer whenever it has room, so the shared unit sees its handshake complete before the lane does.
+This changes the following outcomes at the top level, while the unit chapters describe each unit at its own ports.
+
+* A lane's request waits at least two cycles for its grant instead of none, and a lane port is granted at most once
+  every three cycles. Under full load a request is granted within 10 cycles instead of 8. So a fill that reads the
+  code RAM can take up to two cycles more for each word it reads before its queues are primed, at most eight cycles
+  beyond the limits of the code chapter. The host port (port 7) is not sliced.
+* A scalar or hybrid update reaches its lane two cycles later in core time than without the slices, one on the dump
+  and one on the update. The sample at which it takes effect does not change, because the context waits for it.
+* A command reaches the lane's ``cmd_i`` at the earliest one cycle after ``nen_dma`` hands it over, and the late bounds
+  of the lane chapter count from that cycle.
+* ``CH_COMMIT_STATUS.busy`` clears and the commit interrupt fires when the slice takes the commit, one cycle or more
+  before the lane takes it. The loop engine still takes the new generation before the slice is offered the commit.
+* The epoch schedule moves on once the slice of every lane has taken the epoch, so a slice may hold the next epoch
+  while its lane still finishes the previous one.
+
+Two tests cover the slices on their own. ``common_slice`` runs both kinds against models with random valid, ready
+and grants, resets in mid-traffic and an access in the first cycle after each reset. It checks order and data, the
+registered input ready, full throughput, and for ``nen_slice_grant`` the fastest grant (two cycles), the shortest
+gap between grants of one port (three cycles) and the read latency after the grant. ``common_slice_code`` puts one
+``nen_code`` behind ``nen_slice_grant`` on ``nen_code_ram`` and checks 480 fills against the code reference, with the
+other seven ports idle and then reading on every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Beyond ``count``, RAM otherwise idle
+     - Beyond ``count``, every other port busy
+     - Limit through the slice (idle, busy)
+   * - LFSR, no secondary code
+     - 3
+     - 3
+     - 3, 3
+   * - LFSR with secondary code
+     - 10
+     - 16
+     - 17, 31
+   * - memory, no secondary code
+     - 11
+     - 22
+     - 17, 30
+   * - memory with secondary code
+     - 13
+     - 30
+     - 17, 46
 
 Units not built yet
 ~~~~~~~~~~~~~~~~~~~
@@ -58,7 +157,7 @@ Register windows
 ----------------
 
 The AXI4-Lite slave passes through ``nen_axil_demux``, which serves one transaction at a time and hands it to the
-block whose window holds its address. A block sees the offset within its window. An address in no window answers
+block whose window holds its address. There are four windows of 64 KB. A block sees the offset within its window. An address in no window answers
 SLVERR from the decoder itself, with read data zero. Reads and writes that wait together are served alternately.
 Every ready and valid of the decoder is a decode of its state register, so all are low in reset.
 
@@ -75,6 +174,14 @@ Every ready and valid of the decoder is a decode of its state register, so all a
    * - 0x1_0000 to 0x1_FFFF
      - ``nen_regs_chan``
      - front ends and band status, channel staging and commit, loop coefficients, memory-code window, interrupt 3
+   * - 0x2_0000 to 0x2_FFFF
+     - acquisition (``nen_acq``)
+     - job queue, results and interrupt 4. Until the unit is built, ``nen_axil_error`` answers every access with
+       SLVERR and read data zero, and ``irq_o[4]`` stays low.
+   * - 0x3_0000 to 0x3_FFFF
+     - tracking (``nen_lock`` with the epoch gatherer's status)
+     - lock detection, epochs and interrupt 5. Until the units are built, ``nen_axil_error`` answers every access with
+       SLVERR and read data zero, and ``irq_o[5]`` stays low.
    * - any other address
      - decoder
      - SLVERR
@@ -413,11 +520,17 @@ front end takes the same RF samples from the first index each band popped (``FE_
 built from the IF generator through the front-end model, not from the hardware ring.
 
 Four channels start at block 4 through the registers: PRN 5 on channel 0 (vector) and channel 13 (scalar, loop
-closed in hardware), the LFSR code on channel 40 (vector) and channel 47 (scalar). About 1 ms in, channel 47 is
+closed in hardware), the same 127 chips as a memory code on channel 40 (vector, read from words 200 and 201 of the
+code RAM through the lane's slice) and as the LFSR code on channel 47 (scalar). About 1 ms in, channel 47 is
 stopped and started again a few blocks later as a new track, which must carry generation 3 and start from a reset
-loop state. The model runs the same tracks with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
+loop state. Two host commands pass through the command queue and the lane slices. Channel 40 gets one for sample
+20,517 of band 1, in the middle of block 40, with a new carrier step, a quarter-cycle carrier phase step and a
+1/32-chip code phase step. It must be applied at that sample, and the model applies it too. Channel 0 gets one for
+sample 100, before its start block, which must be rejected as late with that sample. The model runs the same tracks
+with the loop model closing the scalar ones. The dump records are read from host memory through the ring registers
 and compared field by field, accumulators bit-exact. The test also checks the sequence numbers, the register
-read-back, both register windows, SLVERR for unmapped, read-only, write-only, partial and refused accesses, the
+read-back, the first two register windows, SLVERR with read data zero from the acquisition and tracking windows, SLVERR for
+unmapped, read-only, write-only, partial and refused accesses, ``irq_o[4]`` and ``irq_o[5]`` low throughout, the
 memory-code window, the commit interrupt, the reset value, access type and writable bits of every register in
 ``sw/nen_regs_chan.h``, the front-end restart (one flush, no counted restart, overflow samples from the start of the
 first block), that no time loss, overrun, gap, drop or stale dump occurred, that each channel's prompt power is above
@@ -430,9 +543,9 @@ in host memory.
    * - Test
      - Result
    * - ``top_smoke``, 2.3 ms of band 0
-     - passes with 652 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
+     - passes with 666 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
        stop and 5 after the restart on channel 47. About 100 s of simulation at 24 us of simulated time per second.
 
-Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, commands
-through the queue, epochs, all 72 channels at full load over 50 ms, and the update
+Run it with ``make test T=top_smoke``. Not run at the top level yet: band and core resets in mid-traffic, command
+rejections other than late, epochs, all 72 channels at full load over 50 ms, and the update
 latency measurement with every channel dumping in one millisecond.

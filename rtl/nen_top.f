@@ -2,11 +2,14 @@
 rtl/nen_pkg.sv
 rtl/common/nen_sync.sv
 rtl/common/nen_reset_sync.sv
+rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv
 rtl/common/nen_fifo_async.sv
 rtl/common/nen_fifo_sync.sv
 rtl/common/nen_arb_rr.sv
+rtl/common/nen_slice.sv
+rtl/common/nen_slice_grant.sv
 rtl/fe/nen_fe_capture.sv
 rtl/fe/nen_fe_seq.sv
 rtl/fe/nen_fe_dc.sv
@@ -32,11 +35,15 @@ rtl/lane/nen_chctx.sv
 rtl/lane/nen_lane.sv
 rtl/lane/nen_lane_sched.sv
 rtl/lane/nen_dump_merge.sv
+rtl/loop/nen_loop_pkg.sv
 rtl/loop/nen_loop_norm.sv
 rtl/loop/nen_loop_cordic.sv
 rtl/loop/nen_loop_mul.sv
 rtl/loop/nen_loop_add64.sv
 rtl/loop/nen_loop_queue.sv
+rtl/loop/nen_loop_input.sv
+rtl/loop/nen_loop_disc.sv
+rtl/loop/nen_loop_filter.sv
 rtl/loop/nen_loop.sv
 rtl/time/nen_time.sv
 rtl/dma/nen_dma_fifo.sv
@@ -49,5 +56,7 @@ rtl/regs/nen_regs_chan_gen.sv
 rtl/regs/nen_regs_chan_band.sv
 rtl/regs/nen_regs_chan.sv
 rtl/top/nen_axil_demux.sv
+rtl/top/nen_axil_error.sv
 rtl/top/nen_band.sv
+rtl/top/nen_lane_crossing.sv
 rtl/top/nen_top.sv
