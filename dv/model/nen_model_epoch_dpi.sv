@@ -15,11 +15,4 @@ package nen_model_epoch_dpi;
   import "DPI-C" function int nen_model_epoch_final_kind(input chandle h, input int channel);
   import "DPI-C" function longint nen_model_epoch_word(input chandle h, input int record, input int word);
 
-  localparam int EntryPresent = 0;
-  localparam int EntryDisabled = 1;
-  localparam int EntryStopped = 2;
-  localparam int EntryNotStarted = 3;
-  localparam int EntryBandLost = 4;
-  localparam int EntryCut = 5;
-
 endpackage

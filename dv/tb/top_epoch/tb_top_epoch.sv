@@ -611,7 +611,8 @@ module tb_top_epoch;
     string chips;
     logic [31:0] data;
     longint block;
-    longint before;
+    longint block0;
+    longint block1;
     fe_cfg_t fe_cfg;
     chan_cfg_t cfg;
     int k;
@@ -707,7 +708,7 @@ module tb_top_epoch;
     wait_index(0, epoch_index(0, StopAfter, 0) + (Margin + 2) * 512);
     for (int b = 0; b < Bands; b++)
       check_window(b, epoch_index(0, StopAfter, b), epoch_index(0, StopAfter + 1, b), "stops");
-    published_block(0, before);
+    published_block(0, block0);
     for (int c = 20; c < Channels; c++) begin
       if (c >= 36 && c < 56) continue;
       k = last_track(c);
@@ -722,7 +723,7 @@ module tb_top_epoch;
       if (c >= 36 && c < 56) continue;
       k = last_track(c);
       tracks[k].model_end = (block + 4) * 512;
-      tracks[k].complete = (before - 4) * 512;
+      tracks[k].complete = (block0 - 4) * 512;
     end
     $display("[cycle %0d] 32 channels stopped", cycle);
 
@@ -790,12 +791,12 @@ module tb_top_epoch;
     check(data == GroupEpochs, $sformatf("%0d epochs completed, expected %0d", data, GroupEpochs));
 
     // Band 1 comes back on a new offset, with four of its channels started again.
-    published_block(0, before);
-    published_block(1, block);
-    group_first[1] = (before + 24) * 512;
-    group_offset[1] = (block - before) * 512;
+    published_block(0, block0);
+    published_block(1, block1);
+    group_first[1] = (block0 + 24) * 512;
+    group_offset[1] = (block1 - block0) * 512;
     for (int c = 36; c < 40; c++) begin
-      add_track(c, random_cfg(1, block + 8), 1'b0, 1);
+      add_track(c, random_cfg(1, block1 + 8), 1'b0, 1);
       start_track(tracks.size() - 1);
     end
     epoch_commit(1'b1, group_first[1], group_offset[1]);
@@ -841,12 +842,12 @@ module tb_top_epoch;
     end
 
     // model over every sample the hardware has had
-    published_block(0, block);
-    feed(0, (block + 1) * 512);
-    published_block(1, before);
-    feed(1, (before + 1) * 512);
+    published_block(0, block0);
+    feed(0, (block0 + 1) * 512);
+    published_block(1, block1);
+    feed(1, (block1 + 1) * 512);
     foreach (tracks[j]) begin
-      automatic longint last = ((tracks[j].band == 0) ? block : before) + 1;
+      automatic longint last = ((tracks[j].band == 0) ? block0 : block1) + 1;
       if (tracks[j].era == era[tracks[j].band]) begin
         if (tracks[j].model_end > last * 512) tracks[j].model_end = last * 512;
         if (tracks[j].complete > (last - 5) * 512) tracks[j].complete = (last - 5) * 512;

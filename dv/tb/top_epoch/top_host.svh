@@ -5,7 +5,6 @@
   localparam logic [31:0] TrackBlock = 32'h0003_0000;
   localparam logic [31:0] BandPage = 32'h100;
 
-  localparam logic [31:0] RegIntStatus = 32'h010;
   localparam logic [31:0] RegTimeCtrl = 32'h100;
   localparam logic [31:0] RegTimeCommit = 32'h104;
   localparam logic [31:0] RegEpochFirstLo = 32'h210;
@@ -92,7 +91,7 @@
   endtask
 
   task automatic fe_setup(int b, fe_cfg_t c);
-    wr(band_reg(b, RegFeDc), {19'b0, 3'b0, c.dc_shift, 7'b0, c.dc_enable});
+    wr(band_reg(b, RegFeDc), {19'b0, c.dc_shift, 7'b0, c.dc_enable});
     wr(band_reg(b, RegFeBlank), {31'b0, c.blank_enable});
     wr(band_reg(b, RegFeGain), {24'b0, c.gain});
     wr(band_reg(b, RegFeCommit), 32'h1);
