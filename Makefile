@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab formal mutants mutant-proof clean FORCE
+.PHONY: all lint test elab formal mutants mutant-proof clean top-lock-long FORCE
 
 all: lint test elab
 
@@ -82,6 +82,15 @@ mutant-proof:
 
 clean:
 	rm -rf $(BUILD)
+
+# LONG RUNS
+# Bit synchronization and data-bit extraction at the top level on 50 bit/s data. The data bits are
+# 20 ms long and the top level simulates about 25 us per second, so the run takes about an hour.
+top-lock-long:
+	@dv/run_tests.sh run top_lock; dv/run_tests.sh summary top_lock
+	@$(BUILD)/tests/top_lock/Vtop_lock +verilator+rand+reset+2 +verilator+seed+1 +long \
+	  > $(BUILD)/tests/top_lock_long.log 2>&1; tail -n 8 $(BUILD)/tests/top_lock_long.log; \
+	  grep -qxE 'PASS[[:space:]]*' $(BUILD)/tests/top_lock_long.log
 
 FORCE:
 

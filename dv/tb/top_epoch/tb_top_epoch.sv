@@ -617,6 +617,7 @@ module tb_top_epoch;
     chan_cfg_t cfg;
     int k;
     int unsigned dropped_before;
+    int unsigned overflows_before;
 
     #1ps rst_n = 1'b0;
     chips = "";
@@ -732,6 +733,8 @@ module tb_top_epoch;
     // FIFO drops samples in the integrations that epoch 3 latches.
     rd(band_reg(1, RegFeDropped), data);
     dropped_before = data;
+    rd(band_reg(1, RegFeOverflows), data);
+    overflows_before = data;
     wait_index(1, OverflowIndex);
     u_rf1.set_ppm(3.0e6);
     wait_index(1, OverflowIndex + OverflowEdges);
@@ -740,8 +743,8 @@ module tb_top_epoch;
     rd(band_reg(1, RegFeDropped), data);
     check(data > dropped_before, "no sample dropped in the band-1 burst");
     rd(band_reg(1, RegFeOverflows), data);
-    check(data > 0, "no overflow fill on band 1");
-    $display("[cycle %0d] band 1 overflow, %0d overflow fills", cycle, data);
+    check(data > overflows_before, "no overflow fill on band 1");
+    $display("[cycle %0d] band 1 overflow, %0d overflow fills", cycle, data - overflows_before);
 
     // BAND RESET
     // Band 1 resets while epoch 4 is open. Its entries of epoch 4 that the lanes sent at once
