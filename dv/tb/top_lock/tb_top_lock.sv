@@ -428,8 +428,8 @@ module tb_top_lock;
       compare_registers(signal_gone ? "without signal" : "with signal");
       read_bits_ring();
 
-      // The signal leaves after the second window: the generator goes on with noise alone.
-      if (!signal_gone && chans[Signals - 1].windows >= 2 && !long_run) begin
+      // The signal leaves after the first window: the generator goes on with noise alone.
+      if (!signal_gone && chans[Signals - 1].windows >= 1 && !long_run) begin
         u_rf0.generator = quiet;
         signal_gone = 1'b1;
         removed_at = u_rf0.index;
