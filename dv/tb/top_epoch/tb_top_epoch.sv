@@ -463,6 +463,38 @@ module tb_top_epoch;
     check(offset == wr_ptr, $sformatf("epoch ring holds %0d bytes, expected %0d", wr_ptr, offset));
   endtask
 
+  // Epoch records so far, one line each with the kinds of the latch records that follow, and the
+  // gatherer's counters.
+  task automatic show_epoch_ring(string when);
+    logic [31:0] wr_ptr;
+    logic [31:0] data;
+    int kinds[8];
+    rd(ring_reg(1, 32'h14), wr_ptr);
+    $display("%s: epoch ring holds %0d records", when, wr_ptr / 64);
+    for (longint offset = 0; offset < longint'(wr_ptr); offset += 64) begin
+      logic [127:0] beat0 = u_mem.read_beat(EpochRingBase + offset);
+      logic [127:0] beat2 = u_mem.read_beat(EpochRingBase + offset + 32);
+      logic [127:0] beat3 = u_mem.read_beat(EpochRingBase + offset + 48);
+      if (beat0[7:0] == 8'h02) begin
+        if (offset > 0) $display("    latch kinds %p", kinds);
+        kinds = '{default: 0};
+        $display("  seq %0d epoch %0d at %0d: flags %b, present %0d, invalid %0d", beat0[31:16], beat2[127:96],
+                 beat0[127:64], beat0[55:48], beat3[103:96], beat3[111:104]);
+      end else if (beat0[7:0] == 8'h03) begin
+        kinds[beat0[50:48]]++;
+      end else begin
+        $display("  seq %0d type %h", beat0[31:16], beat0[7:0]);
+      end
+    end
+    if (wr_ptr != 0) $display("    latch kinds %p", kinds);
+    rd(TrackBlock + RegTrackEpochCompleted, data);
+    $display("  completed %0d", data);
+    rd(TrackBlock + RegTrackEpochDropped, data);
+    $display("  dropped %0d", data);
+    rd(TrackBlock + RegTrackEpochBands, data);
+    $display("  bands absent %b", data[1:0]);
+  endtask
+
   // ==========================================================================
   // DUMP RECORDS
   // ==========================================================================
@@ -791,6 +823,7 @@ module tb_top_epoch;
     check(data == 32'h0, $sformatf("epoch bands %h after the commit, expected none absent", data));
     wait_index(0, epoch_index(0, DisableAfter + 1, 0) + (Margin + 2) * 512);
     rd(TrackBlock + RegTrackEpochCompleted, data);
+    if (data != GroupEpochs) show_epoch_ring("first group");
     check(data == GroupEpochs, $sformatf("%0d epochs completed, expected %0d", data, GroupEpochs));
 
     // Band 1 comes back on a new offset, with four of its channels started again.
@@ -822,6 +855,7 @@ module tb_top_epoch;
 
     // RESULTS
     rd(TrackBlock + RegTrackEpochCompleted, data);
+    if (data != sets.size()) show_epoch_ring("end");
     check(data == sets.size(), $sformatf("%0d epochs completed, expected %0d", data, sets.size()));
     rd(TrackBlock + RegTrackEpochDropped, data);
     check(data == 0, $sformatf("%0d epochs dropped", data));
