@@ -650,6 +650,7 @@ module tb_top_epoch;
     int k;
     int unsigned dropped_before;
     int unsigned overflows_before;
+    logic [31:0] drops;
 
     #1ps rst_n = 1'b0;
     chips = "";
@@ -777,6 +778,13 @@ module tb_top_epoch;
     rd(band_reg(1, RegFeOverflows), data);
     check(data > overflows_before, "no overflow fill on band 1");
     $display("[cycle %0d] band 1 overflow, %0d overflow fills", cycle, data - overflows_before);
+
+    // Every set so far is whole: no epoch dropped and no record of a set lost at the ring.
+    rd(ring_reg(1, 32'h1C), data);
+    rd(TrackBlock + RegTrackEpochDropped, drops);
+    if (data != 0 || drops != 0) show_epoch_ring("before the band reset");
+    check(data == 0, $sformatf("epoch ring dropped %0d records by band-1 index %0d", data, u_rf1.index));
+    check(drops == 0, $sformatf("%0d epochs dropped by band-1 index %0d", drops, u_rf1.index));
 
     // BAND RESET
     // Band 1 resets while epoch 4 is open. Its entries of epoch 4 that the lanes sent at once
