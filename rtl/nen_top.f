@@ -64,6 +64,7 @@ rtl/regs/nen_regs_axil.sv
 rtl/regs/nen_regs.sv
 rtl/regs/nen_regs_chan_gen.sv
 rtl/regs/nen_regs_chan_band.sv
+rtl/regs/nen_regs_chan_stage.sv
 rtl/regs/nen_regs_chan.sv
 rtl/acq/nen_acq_fft_rom.sv
 rtl/acq/nen_acq_fft_slot.sv
