@@ -83,15 +83,6 @@ mutant-proof:
 clean:
 	rm -rf $(BUILD)
 
-# LONG RUNS
-# Bit synchronization and data-bit extraction at the top level on 50 bit/s data. The data bits are
-# 20 ms long and the top level simulates about 25 us per second, so the run takes about an hour.
-top-lock-long:
-	@dv/run_tests.sh run top_lock; dv/run_tests.sh summary top_lock
-	@$(BUILD)/tests/top_lock/Vtop_lock +verilator+rand+reset+2 +verilator+seed+1 +long \
-	  > $(BUILD)/tests/top_lock_long.log 2>&1; tail -n 8 $(BUILD)/tests/top_lock_long.log; \
-	  grep -qxE 'PASS[[:space:]]*' $(BUILD)/tests/top_lock_long.log
-
 FORCE:
 
 # SYNTHESIS AND LAYOUT
@@ -187,3 +178,12 @@ top-r1:
 	@$(call long_run,top_r1) +r1_ms=$(R1_MS) > $(LONG_DIR)/top_r1.log 2>&1; \
 	  grep -E '^R1:' $(LONG_DIR)/top_r1.log; grep -qxE 'PASS[[:space:]]*' $(LONG_DIR)/top_r1.log || \
 	  { tail -n 5 $(LONG_DIR)/top_r1.log; exit 1; }
+
+.PHONY: top-lock-long
+# Bit synchronization and data-bit extraction at the top level on 50 bit/s data. The data bits are
+# 20 ms long and the top level simulates about 25 us per second, so the run takes about an hour.
+top-lock-long:
+	@dv/run_tests.sh run top_lock; dv/run_tests.sh summary top_lock
+	@$(BUILD)/tests/top_lock/Vtop_lock +verilator+rand+reset+2 +verilator+seed+1 +long \
+	  > $(BUILD)/tests/top_lock_long.log 2>&1; tail -n 8 $(BUILD)/tests/top_lock_long.log; \
+	  grep -qxE 'PASS[[:space:]]*' $(BUILD)/tests/top_lock_long.log

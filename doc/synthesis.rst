@@ -184,6 +184,81 @@ clock-to-output delay of the register in front of it with ideal clocks. The flow
 after clock tree synthesis. Each unit row was measured on the sources as they stood at its run. The lane has changed
 since its row was measured, and the full-design figures include the newer lane.
 
+Cells of one lane
+-----------------
+
+We synthesized ``nen_lane`` alone with the hierarchy kept (``make synth SYNTH_BLOCKS=nen_lane`` with
+``SYNTH_HIERARCHICAL=1``), which gives 113,429 cells against 103,838 when flattened, because no logic is shared
+across module boundaries. The lane holds 15,882 flops, and most cells are those flops and the multiplexers that
+load them.
+
+.. list-table:: ``nen_lane`` by sub-unit (hierarchical synthesis)
+   :header-rows: 1
+
+   * - sub-unit
+     - cells
+     - flops
+     - contents
+   * - ``nen_corr_taps``
+     - 20,259
+     - 1,928
+     - six complex taps, twelve 32-bit accumulators, tap windows
+   * - ``nen_chctx`` (own logic)
+     - 16,817
+     - 2,482
+     - pass control, the double-buffered loaded context and the command slots
+   * - ``nen_chctx_wb``
+     - 15,713
+     - 1,427
+     - write-back of the final state into context RAM words
+   * - ``nen_corr`` (own logic)
+     - 11,244
+     - 1,782
+     - NCO sequencer and the pass bank
+   * - dump FIFO (``nen_fifo_sync``)
+     - 11,261
+     - 2,175
+     - four dump records of 544 bits
+   * - ``nen_chctx_load``
+     - 9,765
+     - 2,054
+     - context load from RAM words into a pass
+   * - ``nen_corr_track``
+     - 8,649
+     - 888
+     - code window tracking and the sample pipeline
+   * - latch FIFO (``nen_fifo_sync``)
+     - 6,465
+     - 1,247
+     - four epoch latches
+   * - ``nen_code``
+     - 5,801
+     - 1,197
+     - chip generator and the code RAM word queue
+   * - ``nen_chctx_epoch``
+     - 3,629
+     - 146
+     - epoch position of the pass
+   * - ``nen_chctx_status``
+     - 3,132
+     - 556
+     - command statuses
+   * - ``nen_lane`` (own logic)
+     - 692
+     - 0
+     - wiring
+   * - context RAM (``nen_ram_sp``)
+     - 2 macros
+     - 0
+     - 64 x 256 context words
+
+The state of the contexts themselves already lives in the context RAM. What remains in flops is the context of the
+pass being run and the one being loaded or written back (a ``lane_state_t`` with its 192-chip window and twelve
+accumulators is about 900 bits, held three times), the two lane output FIFOs (3,422 flops, about 17,700 cells) and
+the taps. The output FIFOs are below the wrappers' 4,096-bit limit for a macro, and a depth of four is what the dump
+merge and the epoch gatherer need, so we kept them. This breakdown was measured before the lane's latest changes
+(the stale-dispatch rule and the split of ``nen_chctx``), which add no state.
+
 .. list-table:: Layout of ``nen_fe`` (``make pnr BLOCK=nen_fe``)
    :header-rows: 1
 
@@ -216,7 +291,11 @@ sample index in the sequencer (``u_seq.out_high_q``).
 Runs not made:
 
 * ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` (about 104,000 cells) and the full design are past
-  40,000 cells and will be laid out at reduced size or unit by unit.
+  40,000 cells and will be laid out at reduced size or unit by unit. The ``nen_fe`` layout predates the normalized
+  notch.
+* ``make synth`` of the full design with ``nen_acq``, ``nen_lock`` and ``nen_epoch`` wired in, and of ``nen_acq``
+  alone. Neither run was completed, so the full-design figures above are from
+  before those units.
 * ``make synth`` of the unit builds ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``. They are part of the
   full design above but were not run alone.
 * The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output
