@@ -184,6 +184,30 @@ clock-to-output delay of the register in front of it with ideal clocks. The flow
 after clock tree synthesis. Each unit row was measured on the sources as they stood at its run. The lane has changed
 since its row was measured, and the full-design figures include the newer lane.
 
+.. list-table:: Acquisition (``make synth SYNTH_BLOCKS=nen_acq``)
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 378,363, of which 45,944 flops
+   * - macros
+     - 96 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
+       6 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
+   * - area
+     - 132,150 um2
+   * - ``clk_i`` setup, WC
+     - 599.5
+   * - ``clk_i`` hold, BC
+     - -1.9 (fakeram data input of an FFT delay line, as above)
+   * - run time
+     - 73 min
+
+Most of the cells are the two FFT engines (about 110,000 generic cells each in a Yosys estimate), whose six
+twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table. The worst setup
+path runs from ``published_block_i`` to the ring request address, a path from input to output through the capture
+start logic, which the top level drives from the band's registered ``published_block_o``.
+
 Cells of one lane
 -----------------
 
@@ -293,9 +317,9 @@ Runs not made:
 * ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` (about 104,000 cells) and the full design are past
   40,000 cells and will be laid out at reduced size or unit by unit. The ``nen_fe`` layout predates the normalized
   notch.
-* ``make synth`` of the full design with ``nen_acq``, ``nen_lock`` and ``nen_epoch`` wired in, and of ``nen_acq``
-  alone. Neither run was completed, so the full-design figures above are from
-  before those units.
+* ``make synth`` of the full design with ``nen_acq``, ``nen_lock`` and ``nen_epoch`` wired in was not completed, so
+  the full-design figures above are from before those units. ``nen_lock`` and ``nen_epoch`` were not synthesized
+  alone.
 * ``make synth`` of the unit builds ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``. They are part of the
   full design above but were not run alone.
 * The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output

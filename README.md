@@ -109,6 +109,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_fe` routed, before the notch change: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
+| `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
 The 50 ms all-channel run and the update latency against 10 us (R1) have no figure, because their tests stop at
@@ -124,7 +125,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
 - A restart commit that reaches a lane while it or its slice still holds an epoch from before a band reset (a few hundred cycles after the time loss) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end. With a tone 250 kHz from a C/A carrier the notch costs the prompt 1.2 dB, so `top_notch` places the tone 700 kHz away.
-- `make synth` of the full design with the acquisition, lock and epoch units, and of `nen_acq` alone, did not finish in the session, so their cells and slack are not known. The FFT engines alone are about 110,000 generic cells each (Yosys estimate).
+- `make synth` of the full design with the acquisition, lock and epoch units was not completed, so the full-design figure is from before them. `nen_acq` alone is 378,363 cells with +599.5 ps, and `nen_lock` and `nen_epoch` were not synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
