@@ -68,7 +68,7 @@ row whose test does not exist yet says so.
      - medium
      - With 40 of 72 channels enabled the epoch gatherer waited for 72 latches forever.
      - Every lane sends a latch or an absent entry for each of its contexts at every epoch.
-     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch). The top-level epoch test (``top_epoch``) fails with records dropped inside epoch sets and is a known issue.
+     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch). The top-level epoch test (``top_epoch``) fails with epochs dropped by the gatherer and is a known issue.
    * - R10
      - medium
      - A queued capture named a block that had left the ring and silently captured a later block under the old index.
