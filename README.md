@@ -82,11 +82,11 @@ scripts are expected on the path.
 | `make formal` | the bounded scheduler proof in SymbiYosys (outside CI, about 15 minutes) |
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
-| `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI, about an hour on 8 cores) |
+| `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
 | `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync (outside CI) |
 
-`make test` takes about an hour on 8 cores, far past the ten-minute aim, mostly in the Verilator builds of the
-top-level tests (each about 10 minutes of C++ compilation).
+`make test` takes about half an hour on 8 cores, far past the ten-minute aim, mostly in the Verilator builds of the
+eleven top-level tests (each 8 to 18 minutes of C++ compilation when they build side by side).
 
 ## Measured results
 
@@ -130,7 +130,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
 - Coverage (90% of lines and branches) has not been measured.
-- `make test` takes about an hour, far past the ten-minute aim, because each top-level test builds its own Verilator model.
+- `make test` takes about half an hour, far past the ten-minute aim, because each top-level test builds its own Verilator model.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, mostly flops of the context registers, the tap accumulators and the dump FIFO (`doc/synthesis.rst`), so the full design is laid out unit by unit. Only `nen_fe` has been laid out.
