@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab formal mutants mutant-proof clean top-lock-long FORCE
+.PHONY: all lint test elab formal mutants mutant-proof clean FORCE
 
 all: lint test elab
 

@@ -379,8 +379,7 @@ module nen_top
   for (genvar b = 0; b < Bands; b++) begin : g_epoch_due
     block_num_t epoch_block;
 
-    assign epoch_block = (b == 0) ? block_num_t'(epoch_sched.band0_index >> BlockOffsetWidth) :
-        block_num_t'(epoch_sched.band1_index >> BlockOffsetWidth);
+    assign epoch_block = block_num_t'(epoch[b*LanesPerBand].index >> BlockOffsetWidth);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
