@@ -122,6 +122,9 @@ Unit tests
    * - ``top_notch``
      - A CW tone 700 kHz from a tracked C/A channel's carrier at a jammer-to-signal ratio of 35.8 dB, both notches
        on: convergence within the stated bound, every dump bit-exact, prompt power within 1 dB of a clean model run.
+   * - ``top_notch_near``
+     - The same bench with the tone 250 kHz from the carrier. Listed as a known failure, because the notch at its
+       narrowest setting removes more than 1 dB of the prompt there.
    * - ``top_lock``
      - Lock state, C/N0 and loss of lock at the top level through the tracking registers.
    * - ``top_epoch``

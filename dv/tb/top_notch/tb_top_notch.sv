@@ -1,5 +1,7 @@
 // Top-level CW interference: notches converge on a tone inside a C/A channel's band and its prompt power recovers.
-module tb_top_notch;
+module tb_top_notch #(
+    parameter int unsigned TONE_OFFSET = 700_000  // Hz above the C/A carrier
+);
 
   timeunit 1ps; timeprecision 1fs;
 
@@ -16,12 +18,12 @@ module tb_top_notch;
   localparam real ChipRate = 1.023e6;
   localparam real Ppm = 100.0;
   localparam real Doppler = 1500.0;
-  localparam real ToneHz = 701_500.0;  // 700 kHz above the C/A carrier
+  localparam real ToneHz = Doppler + real'(TONE_OFFSET);
   localparam string SignalArgs = {
     "--seed 31 --ppm 100 --no-agc --gain 1.0 --ca prn=5,cn0=53,dopp=1500,code=966.3"
   };
   // J/N 12 dB at C/N0 53 dB-Hz in 48 MHz is a jammer-to-signal ratio of 35.8 dB
-  localparam string ToneArgs = " --cw freq=701500,jn=12";
+  localparam int ToneJn = 12;
 
   // notch settings and the front-end chapter's convergence bound for them
   localparam int unsigned Notch0Step = 4;
@@ -225,6 +227,14 @@ module tb_top_notch;
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
+  endfunction
+
+  function automatic void margin(bit ok, string what, inout int unsigned misses);
+    checks++;
+    if (!ok) begin
+      $display("[cycle %0d] missed: %s", cycle, what);
+      misses++;
+    end
   endfunction
 
   initial begin
@@ -587,10 +597,10 @@ module tb_top_notch;
   // The hardware dumps equal the jammed model run bit for bit. Dumps whose integration starts after
   // the notch converged are summed against the clean run, and the noise tap shows that the tone
   // would have reached the correlators without the notches.
-  function automatic void compare(int k, longint complete, longint converged_by,
-                                  inout real prompt_hw, inout real prompt_clean,
-                                  inout real noise_hw, inout real noise_clean,
-                                  inout real noise_unnotched, inout int unsigned counted);
+  function automatic void compare(
+      int k, longint complete, longint converged_by, inout real prompt_hw, inout real prompt_clean,
+      inout real noise_hw, inout real noise_clean, inout real noise_unnotched, inout real worst_db,
+      inout int unsigned counted);
     for (int r = 0; r < int'(Runs); r++) begin
       check(chans[k].want[r].size() >= chans[k].hw.size(), $sformatf(
             "channel %0d: run %0d has %0d dumps, hardware %0d",
@@ -636,12 +646,7 @@ module tb_top_notch;
                                                         clean.acc[TapPrompt])), db(
           power(got.acc[TapNoise]) + 1.0), db(power(clean.acc[TapNoise]) + 1.0), db(
           power(unnotched.acc[TapNoise]) + 1.0));
-      check(prompt_db > -DumpMarginDb && prompt_db < DumpMarginDb, $sformatf(
-            "channel %0d dump %0d: prompt power %.2f dB from the clean run",
-            chans[k].channel,
-            j,
-            prompt_db
-            ));
+      if (prompt_db * prompt_db > worst_db * worst_db) worst_db = prompt_db;
       prompt_hw += power(got.acc[TapPrompt]);
       prompt_clean += power(clean.acc[TapPrompt]);
       noise_hw += power(got.acc[TapNoise]);
@@ -675,12 +680,16 @@ module tb_top_notch;
     real noise_hw = 0.0;
     real noise_clean = 0.0;
     real noise_unnotched = 0.0;
+    real worst_db = 0.0;
+    int unsigned misses;
     int unsigned counted = 0;
 
     #1ps rst_n = 1'b0;
     band_pulse = '0;
 
-    check(u_rf0.use_generator({SignalArgs, ToneArgs}) == 0, "band 0 generator");
+    check(u_rf0.use_generator(
+          {SignalArgs, $sformatf(" --cw freq=%0d,jn=%0d", longint'(ToneHz), ToneJn)}) == 0,
+          "band 0 generator");
     clean_generator = nen_gen_dpi_open(SignalArgs);
     check(clean_generator != null, "clean generator");
     clean_position = 0;
@@ -735,7 +744,7 @@ module tb_top_notch;
     end
 
     u_rf0.release_reset();
-    $display("[cycle %0d] band 0 running", cycle);
+    $display("[cycle %0d] band 0 running, tone %0d Hz above the carrier", cycle, TONE_OFFSET);
     repeat (2000) @(posedge clk);
     rd(band_reg(0, RegFeDropped), data);
     first_index = longint'(data);
@@ -791,18 +800,24 @@ module tb_top_notch;
     foreach (chans[k]) begin
       for (int r = 0; r < int'(Runs); r++) run_model(k, r, (published + 1) * 512);
       compare(k, (published - 4) * 512, first_index + ConvergenceBound, prompt_hw, prompt_clean,
-              noise_hw, noise_clean, noise_unnotched, counted);
+              noise_hw, noise_clean, noise_unnotched, worst_db, counted);
     end
     check(counted >= 6, $sformatf("only %0d whole dumps after convergence", counted));
     $display(
-        "over %0d dumps: prompt %.2f dB and noise tap %.2f dB from the clean run, noise tap %.2f dB without the notches",
-        counted, db(prompt_hw / prompt_clean), db(noise_hw / noise_clean), db(
+        "over %0d dumps: prompt %.2f dB (worst dump %.2f dB) and noise tap %.2f dB from the clean run, noise tap %.2f dB without the notches",
+        counted, db(prompt_hw / prompt_clean), worst_db, db(noise_hw / noise_clean), db(
         noise_unnotched / noise_clean));
-    check(db(prompt_hw / prompt_clean) > -PromptMarginDb && db(prompt_hw / prompt_clean
-          ) < PromptMarginDb, "prompt power not recovered");
-    check(db(noise_hw / noise_clean) < NoiseMarginDb, "noise tap above the clean run");
-    check(db(noise_unnotched / noise_clean) > UnnotchedNoiseDb,
-          "the tone does not reach the correlators without the notches");
+
+    // every margin is reported before the verdict
+    misses = 0;
+    margin(db(prompt_hw / prompt_clean) > -PromptMarginDb && db(prompt_hw / prompt_clean
+           ) < PromptMarginDb, "prompt power not recovered", misses);
+    margin(worst_db > -DumpMarginDb && worst_db < DumpMarginDb,
+           "a dump's prompt power off by more than the margin", misses);
+    margin(db(noise_hw / noise_clean) < NoiseMarginDb, "noise tap above the clean run", misses);
+    margin(db(noise_unnotched / noise_clean) > UnnotchedNoiseDb,
+           "the tone does not reach the correlators without the notches", misses);
+    check(misses == 0, $sformatf("%0d margins missed", misses));
 
     $display("%0d records, %0d checks, %0d cycles", records_read, checks, cycle);
     check(checks > 0, "no checks ran");
