@@ -257,6 +257,10 @@ step 9. Channel 0 tracks the signal with the host's NCO and channel 13 with its 
 * the noise tap, summed over those dumps, is less than 3 dB above the clean run, while the model's run of the jammed
   input with both notches off puts it more than 6 dB above.
 
+``top_notch_near`` runs the same bench with the tone at 251.5 kHz, 250 kHz above the carrier (bench parameter
+``TONE_OFFSET``), with every setting and margin unchanged. It misses the prompt margin for the reason given under
+Signal loss below and is listed as a known failure.
+
 The clean and jammed inputs share their noise, but the tone changes how it is quantized, so a single 1 ms prompt of
 the two runs can differ by about a decibel. That is why the margin of 1 dB applies to the sum.
 
@@ -272,15 +276,58 @@ the two runs can differ by about a decibel. That is why the margin of 1 dB appli
        Over 8 dumps the prompt power is 0.30 dB below the clean run (each dump within 1.03 dB) and the noise tap
        0.61 dB above it, while without the notches the noise tap is 8.16 dB above. About 3.6 minutes of simulation
        for 5.2 ms of band 0.
+   * - ``top_notch_near``
+     - fails: notch 0 converged at the first check after 10,240 samples, zero at 251,379 Hz against 251,500 Hz.
+       Over 8 dumps the prompt power is 1.64 dB below the clean run (worst dump 2.11 dB below), which misses both
+       margins. The noise tap is 0.10 dB above the clean run, and 21.63 dB above without the notches.
 
 An integration that overlaps the convergence takes part of the tone into its correlators, which is why the earlier
 dumps are only checked bit for bit.
 
+Signal loss
+~~~~~~~~~~~
+
 A notch also takes some of the wanted signal. Its impulse response reaches over the first chip of the code's
-autocorrelation, so the prompt of a C/A channel loses more the closer the tone is to the carrier. With pole shift 7,
-the loss computed from the notch response and the PRN 5 code is 1.2 dB for a tone 250 kHz from the carrier, 0.39 dB
-at 600 kHz and 0.23 dB at 700 kHz, and about twice that when both notches sit on the tone. At pole shift 6 each figure
-roughly doubles. The 1 dB margin of ``top_notch`` covers the notch loss at 700 kHz with room for quantization.
+autocorrelation, so the prompt of a C/A channel loses more the closer the tone is to the carrier. The table gives the
+loss computed from the notch response alone, with the zero exactly on the tone, for the PRN 5 code without noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tone from the carrier
+     - Pole shift 6
+     - Pole shift 7
+   * - 250 kHz
+     - 2.31 dB
+     - 1.20 dB
+   * - 400 kHz
+     - 1.61 dB
+     - 0.83 dB
+   * - 600 kHz
+     - 0.79 dB
+     - 0.39 dB
+   * - 700 kHz
+     - 0.50 dB
+     - 0.23 dB
+
+Pole shift 7 is the narrowest notch the settings allow. A tone 250 kHz from the carrier therefore costs the prompt
+more than the 1 dB margin through the notch's own bandwidth, before quantization is counted, so ``top_notch_near``
+fails on a physical limit of the notch and not on its adaptation. We ruled out the other causes on the same input
+with the front-end C model, which ``top_notch_near`` shows bit-exact with the RTL, followed by a floating-point
+correlator on the generator's own code and carrier phase, over 20 ms after notch 0 converged:
+
+* the step does not matter. Notch 0 at steps 3 to 10 loses 1.60 to 1.82 dB (1.70 dB at step 4),
+* notch 1 adds nothing measurable. With a single tone its zero stays near the origin (``|z|`` about 0.002), and with
+  notch 1 off the loss is 1.73 dB,
+* convergence is on time. Notch 0 is converged at the first check after the bound, and 4 ms of dumps give the same
+  loss as 20 ms,
+* a wider notch makes it worse. Notch 0 alone at pole shift 6 loses 3.02 dB.
+
+The measured loss is larger than the computed 1.2 dB because the requantizer rounds the notch output back to whole
+input steps. An exact floating-point notch on the same quantized input loses 1.24 dB before that rounding and 1.64 dB
+after it. The rounding error follows the tone, so its share changes with the tone level, and the whole path loses
+1.08 dB at a J/N of 9 dB. With the tone 700 kHz from the carrier the loss is 0.30 to 0.61 dB over the same steps,
+which the 1 dB margin of ``top_notch`` covers.
 
 Requantizer
 ~~~~~~~~~~~

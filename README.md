@@ -97,7 +97,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | acquisition search, one C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums, end of capture to result record | 848,427 cycles | at most 2,000,000 | `make test T=acq_unit` |
 | acquisition decisions agreeing with the NumPy float search | 424 of 433 trials (97.9%), the run stopped at 433 of 500 | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
-| notch under a CW tone at 35.8 dB J/S, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
+| notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
+| the same with the tone 250 kHz from the carrier | -1.64 dB | within 1 dB | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,588 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
@@ -124,7 +125,8 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The acquisition decision agreement is 97.9% (424 of 433 trials) against the 98% target, and the run stopped at 433 of the 500 trials. The code spectrum is transformed at unit scale and shifted afterwards, and its rounding spreads the fixed-point peak ratio by 4 to 7% against the float search. Scaling the replica before the transform gave 98.0% in 200 model-only trials and is not made.
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
 - A restart commit that reaches a lane while it or its slice still holds an epoch from before a band reset (a few hundred cycles after the time loss) can still hold the epochs.
-- The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end. With a tone 250 kHz from a C/A carrier the notch costs the prompt 1.2 dB, so `top_notch` places the tone 700 kHz away.
+- The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
+- `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - `make synth` of the full design with the acquisition, lock and epoch units was not completed, so the full-design figure is from before them. `nen_acq` alone is 378,363 cells with +599.5 ps, and `nen_lock` and `nen_epoch` were not synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
