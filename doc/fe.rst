@@ -319,7 +319,7 @@ correlator on the generator's own code and carrier phase, over 20 ms after notch
 * the step does not matter. Notch 0 at steps 3 to 10 loses 1.60 to 1.82 dB (1.70 dB at step 4),
 * notch 1 adds nothing measurable. With a single tone its zero stays near the origin (``|z|`` about 0.002), and with
   notch 1 off the loss is 1.73 dB,
-* convergence is on time. Notch 0 is converged at the first check after the bound, and 4 ms of dumps give the same
+* convergence is on time. Notch 0 is converged at the first check after the bound, and 4 ms give the same
   loss as 20 ms,
 * a wider notch makes it worse. Notch 0 alone at pole shift 6 loses 3.02 dB.
 
