@@ -135,6 +135,7 @@ module nen_regs
   localparam logic [31:0] IrqTimeMask = 32'h0000_0007;
   localparam logic [31:0] IrqRingMask = 32'h0000_fff0;
   localparam logic [31:0] IrqCmdMask = 32'h0003_0000;
+  localparam logic [31:0] IntEnableMask = IrqTimeMask | IrqRingMask | IrqCmdMask;
 
   // ==========================================================================
   // BUS
@@ -317,7 +318,7 @@ module nen_regs
         write_ok = !(req_wdata[0] && !ring_cfg_q[ring_sel].enable && ring_status_i[ring_sel].busy);
         3'(RingBaseLo), 3'(RingBaseHi): write_ok = !ring_locked;
         3'(RingSize):
-        write_ok = !ring_locked && (req_wdata[31:RingSizeLog2Width] == '0) &&
+        write_ok = !ring_locked &&
             (req_wdata[RingSizeLog2Width-1:0] >= RingSizeLog2Width'(RingSizeLog2Min));
         3'(RingRdPtr): write_ok = 1'b1;
         default: write_ok = 1'b0;
@@ -427,7 +428,7 @@ module nen_regs
         endcase
       end else if (do_write) begin
         case (req_addr)
-          RegIntEnable:       int_enable_q <= req_wdata;
+          RegIntEnable:       int_enable_q <= req_wdata & IntEnableMask;
           RegTimeCtrl: begin
             time_cfg_q.pps_enable   <= req_wdata[0];
             time_cfg_q.epoch_enable <= req_wdata[1];
