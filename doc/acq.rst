@@ -160,99 +160,7 @@ register or a read of a write-only one. ``sw/nen_acq_regs.h`` holds the offsets 
 
 The staging registers are read-write and reset to 0. A push copies them into the queue and leaves them unchanged.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Access
-     - Bits
-   * - 0x000
-     - ``JOB_CTRL``
-     - RW
-     - 7:0 tag, 8 band, 10:9 capture, 11 half, 15:12 log2_points, 21:16 coherent, 27:22 noncoherent,
-       31:28 requant_shift
-   * - 0x004
-     - ``JOB_BLOCK_LO``
-     - RW
-     - 31:0 block[31:0]
-   * - 0x008
-     - ``JOB_BLOCK_HI``
-     - RW
-     - 22:0 block[54:32]
-   * - 0x00C
-     - ``MIX_STEP``
-     - RW
-     - 31:0
-   * - 0x010
-     - ``RESAMPLE_STEP``
-     - RW
-     - 31:0
-   * - 0x014
-     - ``CODE_STEP``
-     - RW
-     - 31:0
-   * - 0x018
-     - ``DOPPLER_START``
-     - RW
-     - 31:0
-   * - 0x01C
-     - ``DOPPLER_STEP``
-     - RW
-     - 31:0
-   * - 0x020
-     - ``SEARCH``
-     - RW
-     - 6:0 bins, 31:16 threshold
-   * - 0x024
-     - ``START_CHIP``
-     - RW
-     - 15:0
-   * - 0x028
-     - ``CODE_G1_TAPS``
-     - RW
-     - 13:0 g1_feedback, 29:16 g1_output
-   * - 0x02C
-     - ``CODE_G1_INIT``
-     - RW
-     - 13:0 g1_init, 31:16 g1_restart
-   * - 0x030
-     - ``CODE_G2_TAPS``
-     - RW
-     - 13:0 g2_feedback, 29:16 g2_output
-   * - 0x034
-     - ``CODE_G2_INIT``
-     - RW
-     - 13:0 g2_init, 31:16 g2_restart
-   * - 0x038
-     - ``CODE_LENGTH``
-     - RW
-     - 15:0 length, 27:16 memory_base, 31 source (1 memory code)
-   * - 0x040
-     - ``PUSH``
-     - WO
-     - any write pushes the staged job, SLVERR if the queue is full or the job is illegal
-   * - 0x044
-     - ``STATUS``
-     - RO
-     - 2:0 jobs queued (not counting the running one), 3 a job is running, 5:4 phase (0 idle, 1 waiting for its
-       block, 2 capturing, 3 searching or writing its records), 15:8 tag of the running job (0 when idle)
-   * - 0x048
-     - ``JOBS_DONE``
-     - RO
-     - result records handed to the ring port since reset
-   * - 0x04C
-     - ``IRQ_STATUS``
-     - RW1C
-     - 0 job done, 1 job ended with a status other than Done
-   * - 0x050
-     - ``IRQ_ENABLE``
-     - RW
-     - 1:0
-   * - 0x054
-     - ``LAST_RESULT``
-     - RO
-     - 7:0 tag, 10:8 status, 11 detected of the latest result record
+The registers chapter lists every register and field of the block (section Acquisition register block).
 
 ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Both status bits are set in the cycle a result record is handed
 over, and a result in the cycle of a clearing write leaves its bit set.

@@ -334,100 +334,7 @@ an illegal value, and the access types RW, RO, ROV and W1C of the registers chap
 decoded. ``sw/nen_track_regs.h`` holds the map with offsets from ``NEN_TRACK_BASE`` (0x3_0000). Channel maps hold
 channel c in bit c mod 32 of word c / 32 (words 0 to 2, bits 8 to 31 of word 2 read zero).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 12 20 8 12 48
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x000
-     - ``ID``
-     - RO
-     - 0x4E4C434B
-     - "NLCK"
-   * - 0x010
-     - ``INT_STATUS``
-     - W1C
-     - 0
-     - 0 epoch dropped
-   * - 0x014
-     - ``INT_ENABLE``
-     - RW
-     - 0
-     - 0 epoch-drop enable
-   * - 0x018
-     - ``INT_PENDING``
-     - ROV
-     - 0
-     - 0 epoch drop, 1 loss, 2 sync, 3 slip, each an enabled status bit set
-   * - 0x020 + 4 w
-     - ``LOSS_STATUS(w)``
-     - W1C
-     - 0
-     - loss of lock per channel
-   * - 0x030 + 4 w
-     - ``LOSS_ENABLE(w)``
-     - RW
-     - 0
-     - enables of the loss bits
-   * - 0x040 + 4 w, 0x050 + 4 w
-     - ``SYNC_STATUS(w)``, ``SYNC_ENABLE(w)``
-     - W1C, RW
-     - 0
-     - bit sync declared, and enables
-   * - 0x060 + 4 w, 0x070 + 4 w
-     - ``SLIP_STATUS(w)``, ``SLIP_ENABLE(w)``
-     - W1C, RW
-     - 0
-     - cycle slip flagged, and enables
-   * - 0x080
-     - ``LOCK_THRESHOLD``
-     - RW
-     - 0x40001A00
-     - 15:0 ``Tc`` (26 dB-Hz), 31:16 ``Tp`` (0.5)
-   * - 0x084
-     - ``SYNC_CTRL``
-     - RW
-     - 0x00010C18
-     - 7:0 ``Sm`` (24), 15:8 ``Sg`` (12), 17:16 ``h`` (1)
-   * - 0x088
-     - ``RECORD_BITS``
-     - RW
-     - 32
-     - 6:0 ``R``, 1 to 64, other values SLVERR
-   * - 0x090, 0x094
-     - ``EPOCH_COMPLETED``, ``EPOCH_DROPPED``
-     - ROV
-     - 0
-     - epoch gatherer counts
-   * - 0x098
-     - ``EPOCH_BANDS``
-     - ROV
-     - 0
-     - 1:0 band reported absent
-   * - 0x0A0 + 4 w, 0x0B0 + 4 w
-     - ``LOCKED(w)``, ``SYNCED(w)``
-     - ROV
-     - 0
-     - lock and bit sync per channel
-   * - 0x200 + 4 c
-     - ``CHAN_CFG(c)``
-     - RW
-     - 0x00000C14
-     - 4:0 ``P`` (0 to 20), 11:8 ``k`` (0 to 12), larger values SLVERR
-   * - 0x400 + 4 c
-     - ``CHAN_ESTIMATE(c)``
-     - ROV
-     - 0
-     - 15:0 ``cn0``, 31:16 ``pli`` of the last window
-   * - 0x600 + 4 c
-     - ``CHAN_STATUS(c)``
-     - ROV
-     - 0
-     - 0 locked, 1 bit sync, 2 estimate present, 7:3 ``B``, 15:8 windows since the restart (wraps), 23:16 generation
+The registers chapter lists every register and field of the block (section Tracking register block).
 
 A status bit set in the cycle of its clear stays set. The interrupt output is high while any status bit is set
 together with its enable. The epoch-drop bit is set by the ``drop`` strobe of ``epoch_status_i``.

@@ -1,13 +1,15 @@
 Registers and interrupts
 ========================
 
-The host reaches the block through two register blocks on one AXI4-Lite slave. ``nen_regs`` at 0x0_0000 holds the time
-base, PPS, events, epochs, record rings and the NCO command queue, and collects their interrupt sources.
-``nen_regs_chan`` at 0x1_0000 holds the front ends, the channel staging and commit, the loop coefficients and the
-memory-code window. Every register is one aligned 32-bit word. The C headers ``sw/nen_regs.h`` and
-``sw/nen_regs_chan.h`` carry the same maps with each register's offset, access type, reset value and writable bits,
-and ``regs_map`` reads every entry of both over the bus. Both blocks use the same bus front end
-(``nen_regs_axil``), so the rules below hold in both windows.
+The host reaches the block through four register blocks on one AXI4-Lite slave, each in a 64 KB window of its own.
+``nen_regs`` at 0x0_0000 holds the time base, PPS, events, epoch schedule, record rings and the NCO command queue, and
+collects their interrupt sources. ``nen_regs_chan`` at 0x1_0000 holds the front ends, the channel staging and commit,
+the loop coefficients and the memory-code window. The acquisition block at 0x2_0000 holds the job staging and queue,
+and the tracking block at 0x3_0000 the lock settings and status and the epoch gatherer's counts. Every register is one
+aligned 32-bit word. This chapter lists every register and field once. The C headers ``sw/nen_regs.h``,
+``sw/nen_regs_chan.h``, ``sw/nen_acq_regs.h`` and ``sw/nen_track_regs.h`` carry the same maps with each register's
+offset, access type, reset value and writable bits, and ``regs_map`` reads every entry of all four through the top's
+slave. All four blocks use the same bus front end (``nen_regs_axil``), so the rules below hold in every window.
 
 Bus behaviour
 -------------
@@ -28,7 +30,13 @@ An access answers SLVERR, with no effect and read data zero, when:
 * it writes a ring's base or size while the ring is enabled or busy, or sets the enable of a ring that is busy,
 * it writes a ring size outside 7 to 31,
 * it pushes a command and every status entry of the queue is reserved,
-* it pops the status FIFO while it is empty.
+* it pops the status FIFO while it is empty,
+* it commits a channel or writes loop coefficients while the previous one is busy, for channel 72 or above, or with
+  commit action 3,
+* it pushes an acquisition job into a full queue, or an illegal job (acquisition chapter, section Jobs),
+* it writes ``RECORD_BITS`` outside 1 to 64, or a ``CHAN_CFG`` bit period above 20 or window above 12.
+
+A range applies to the field, and bits outside the writable mask of the word are ignored.
 
 Access types
 ------------
@@ -43,17 +51,16 @@ Access types
    * - RO
      - constant
    * - ROV
-     - read-only, set by the hardware. A write answers SLVERR.
+     - read-only, set by the hardware. The reset value is that of an idle block.
    * - W1C
      - sticky bits set by the hardware and cleared by writing ones. A source firing in the cycle of the clear wins.
    * - WO
-     - write-only action. A read answers SLVERR.
+     - write-only action
 
 Main register block
 -------------------
 
-Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r. Reset values of ROV registers are those of an idle
-block.
+Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets below are those of ring 0.
 
 .. list-table::
    :header-rows: 1
@@ -78,12 +85,12 @@ block.
      - ``INT_STATUS``
      - W1C
      - 0
-     - interrupt sources, see below
+     - interrupt sources, see below (bits 2:0 and 17:4)
    * - 0x014
      - ``INT_ENABLE``
      - RW
      - 0
-     - one enable per status bit
+     - one enable per status bit (bits 2:0 and 17:4)
    * - 0x018
      - ``INT_PENDING``
      - ROV
@@ -148,7 +155,7 @@ block.
      - ``PPS_STATUS``
      - ROV
      - 0
-     - 0 the last residual saturated
+     - 0 late (the residual of the last edge saturated)
    * - 0x168
      - ``PPS_COUNT``
      - ROV
@@ -190,43 +197,43 @@ block.
      - 0
      - shadow band-1 offset, signed samples
    * - 0x300
-     - ``RING_CTRL``
+     - ``RING_CTRL(r)``
      - RW
      - 0
      - 0 enable
    * - 0x304
-     - ``RING_BASE_LO``
+     - ``RING_BASE_LO(r)``
      - RW
      - 0
      - base address bits 31:6, bits 5:0 read zero
    * - 0x308
-     - ``RING_BASE_HI``
+     - ``RING_BASE_HI(r)``
      - RW
      - 0
      - base address bits 63:32
    * - 0x30C
-     - ``RING_SIZE``
+     - ``RING_SIZE(r)``
      - RW
      - 7
      - 4:0 log2 of the ring size in bytes, 7 to 31
    * - 0x310
-     - ``RING_RD_PTR``
+     - ``RING_RD_PTR(r)``
      - RW
      - 0
      - host read offset, bits 5:0 read zero
    * - 0x314
-     - ``RING_WR_PTR``
+     - ``RING_WR_PTR(r)``
      - ROV
      - 0
      - published write offset
    * - 0x318
-     - ``RING_STATUS``
+     - ``RING_STATUS(r)``
      - ROV
      - 0
      - 1:0 state (0 idle, 1 running, 2 halted), 2 busy, 5:4 response that halted the ring, 31:16 next sequence
        number
    * - 0x31C
-     - ``RING_DROPPED``
+     - ``RING_DROPPED(r)``
      - ROV
      - 0
      - records dropped since the ring was enabled
@@ -332,11 +339,34 @@ Each source sets its bit in ``INT_STATUS``. A level output is high while any ena
 Address plan
 ------------
 
-The main block answers the 64 KB window at 0x0_0000 and uses offsets 0x000 to 0x4FF as above. Any other offset of
-it answers SLVERR. The channel block answers the window at 0x1_0000 with its band pages at 0x000 to 0x1FF, the channel
-and loop registers at 0x200 to 0x2CF and the memory-code window at 0x8000 to 0xFFFF. The acquisition and the lock and
-epoch blocks have windows of their own at 0x2_0000 and 0x3_0000. An address decoder at the top level passes one
-transaction at a time to the block whose window holds the address.
+An address decoder at the top level passes one transaction at a time to the block whose window holds the address,
+and answers SLVERR itself for an address in no window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Block
+     - Offsets in use
+     - Header
+   * - 0x0_0000
+     - ``nen_regs``
+     - 0x000 to 0x43F
+     - ``sw/nen_regs.h``
+   * - 0x1_0000
+     - ``nen_regs_chan``
+     - band pages 0x000 to 0x1FF, channel and loop registers 0x200 to 0x2CF, memory code 0x8000 to 0xFFFF
+     - ``sw/nen_regs_chan.h``
+   * - 0x2_0000
+     - acquisition (``nen_acq``)
+     - 0x000 to 0x057
+     - ``sw/nen_acq_regs.h``
+   * - 0x3_0000
+     - tracking (``nen_lock``)
+     - 0x000 to 0x71F
+     - ``sw/nen_track_regs.h``
+
+Within these ranges, only the offsets listed in the tables below are mapped.
 
 Channel register block
 ----------------------
@@ -376,11 +406,11 @@ committed, or the reset values if none was.
      - RW
      - 0
      - 15:0 threshold (Q4, on abs(I) + abs(Q)), 31:16 hold in valid samples
-   * - 0x0C, 0x10
-     - ``FE_NOTCH0``, ``FE_NOTCH1``
+   * - 0x0C + 4 j
+     - ``FE_NOTCH(j)``
      - RW
      - 0
-     - 0 enable, 6:4 pole shift, 12:8 step shift (read as written, in effect limited to 3 to 10)
+     - notch j (0, 1): 0 enable, 6:4 pole shift, 12:8 step shift (read as written, in effect limited to 3 to 10)
    * - 0x14
      - ``FE_GAIN``
      - RW
@@ -416,11 +446,11 @@ committed, or the reset values if none was.
      - ROV
      - 0
      - 15:0 restarts after a large index jump, 31:16 histogram windows published
-   * - 0x3C, 0x40
-     - ``FE_NOTCH0_ZERO``, ``FE_NOTCH1_ZERO``
+   * - 0x3C + 4 j
+     - ``FE_NOTCH_ZERO(j)``
      - ROV
      - 0
-     - notch zero, Q14, 15:0 I and 31:16 Q
+     - frequency estimate ``z`` of notch j, Q14, 15:0 I and 31:16 Q
    * - 0x44
      - ``BAND_STATUS``
      - ROV
@@ -440,7 +470,7 @@ committed, or the reset values if none was.
      - ``FE_SNAPSHOT``
      - RW
      - 0
-     - 0 hold: writing 1 copies every statistic of the page and holds it, writing 0 returns to live values
+     - 0 hold (see below)
    * - 0x5C
      - ``FE_GAIN_ACTIVE``
      - ROV
@@ -450,29 +480,23 @@ committed, or the reset values if none was.
      - ``FE_NOTCH_STATUS``
      - ROV
      - 0
-     - bit j: notch j converged
+     - bit j: notch j converged, as the front-end chapter defines it
    * - 0x64 + 8 j, 0x68 + 8 j
-     - ``FE_NOTCH_WEIGHT_I``, ``FE_NOTCH_WEIGHT_Q``
+     - ``FE_NOTCH_WEIGHT_I(j)``, ``FE_NOTCH_WEIGHT_Q(j)``
      - ROV
      - 0
-     - weight of notch j, signed, 2^-30
+     - weight ``W`` of notch j, signed, 2^-30
    * - 0x80 + 0x20 r + 4 k
-     - ``FE_AGC_BIN``
+     - ``FE_AGC_BIN(r, k)``
      - ROV
      - 0
-     - published count of bin k of rail r (0 is I)
+     - 23:0 published count of histogram bin k (0 to 7) of rail r (0 is I, 1 is Q)
 
-The statistics of a page are ``FE_CFG_INDEX``, ``FE_DROPPED``, ``FE_GAPS``, ``FE_OVERFLOWS``, ``FE_BLANKED``,
-``FE_RESTARTS``, ``FE_NOTCH_ZERO``, ``FE_NOTCH_WEIGHT``, ``FE_NOTCH_STATUS``, ``FE_GAIN_ACTIVE``, ``FE_AGC_BIN``,
-``RING_OVERRUNS`` and ``RING_FLUSHES``. They change at sample rate, and a histogram bank is published whole at the end
-of each window. To read one consistent set, software writes 1 to ``FE_SNAPSHOT``, reads what it needs and writes 0.
+Every ROV register of a page except ``BAND_STATUS`` and ``BAND_PUBLISHED`` is a statistic. The statistics change at
+sample rate, and a histogram bank is published whole at the end of each window. To read one consistent set, software writes 1 to ``FE_SNAPSHOT``, reads what it needs and writes 0.
 While the hold bit is set the statistics read from a copy taken in the cycle of that write, and a further write of 1
 takes a new copy. ``BAND_STATUS`` and ``BAND_PUBLISHED`` are always live, so settings can be polled while a set is
 held. Without the hold bit every statistic reads its live value.
-
-The notch fields follow the front-end chapter: ``FE_NOTCH_ZERO`` is the frequency estimate ``z``, the weights are
-``W``, and a notch counts as converged once a window of 4,096 processed samples leaves at most half of its input
-magnitude. The step setting reads back as written, while the notch uses it limited to 3 to 10.
 
 A read of the low word of ``FE_CFG_INDEX`` or ``BAND_PUBLISHED`` captures the high word, and the high word reads the
 captured value, so the two halves belong together when the low word is read first.
@@ -482,8 +506,7 @@ Channel staging and commit
 
 The staging registers hold one ``chan_cfg_t``. ``CH_COMMIT`` names a channel and an action and hands a copy of the
 staged configuration to the lane that owns the channel, so the staging registers may be rewritten as soon as the
-write has answered. One commit is handled at a time. ``CH_COMMIT_STATUS.busy`` is set until the lane has taken it, and
-a commit written while busy, for channel 72 or above, or with action 3 answers SLVERR and has no effect. A start or
+write has answered. One commit is handled at a time. ``CH_COMMIT_STATUS.busy`` is set until the lane has taken it. A start or
 stop commit also flushes the channel's commands in the command queue.
 
 .. list-table::
@@ -520,11 +543,12 @@ stop commit also flushes the channel's commands in the command queue.
      - RW
      - 0
      - 15:0 secondary length, 31:16 subcarrier pattern
-   * - 0x21C, 0x220, 0x224
-     - ``CH_TAP01``, ``CH_TAP23``, ``CH_TAP45``
+   * - 0x21C + 4 p
+     - ``CH_TAPS(p)``
      - RW
      - 0
-     - tap offsets in 1/64 chip, 9:0 the even tap and 25:16 the odd one (very early 0 to noise 5)
+     - offsets of taps 2 p (9:0) and 2 p + 1 (25:16), p = 0 to 2, signed, in 1/64 chip (taps very early 0, early 1,
+       prompt 2, late 3, very late 4, noise 5)
    * - 0x228
      - ``CH_MODE``
      - RW
@@ -589,7 +613,7 @@ Loop coefficients
 
 The coefficient registers stage one ``loop_coef_t``. A write of a channel number to ``LOOP_WRITE`` hands a copy to
 the loop engine, which writes it to the channel's coefficient word without touching the filter state. One write is
-handled at a time, and a write while ``LOOP_STATUS.busy`` is set or for channel 72 or above answers SLVERR.
+handled at a time, and ``LOOP_STATUS.busy`` is set until the engine has taken it.
 
 .. list-table::
    :header-rows: 1
@@ -610,7 +634,7 @@ handled at a time, and a write while ``LOOP_STATUS.busy`` is set or for channel 
      - RW
      - 0
      - gain g (0 PLL proportional, 1 PLL velocity, 2 PLL acceleration, 3 FLL velocity, 4 FLL acceleration, 5 DLL
-       proportional, 6 DLL velocity, 7 carrier aid): 15:0 signed mantissa, 21:16 shift
+       proportional, 6 DLL velocity, 7 carrier aid of the code loop, ``code_aid``): 15:0 signed mantissa, 21:16 shift
    * - 0x2A4
      - ``LOOP_WRITE``
      - WO
@@ -630,8 +654,32 @@ handled at a time, and a write while ``LOOP_STATUS.busy`` is set or for channel 
 Interrupts
 ~~~~~~~~~~
 
-``INT_STATUS`` (0x2C0, W1C), ``INT_ENABLE`` (0x2C4, RW) and ``INT_PENDING`` (0x2C8, ROV) work as in ``nen_regs``, and
-``irq_o[3]`` is high while any enabled status bit is set. A source firing in the cycle of a clear wins.
+The interrupt registers work as in ``nen_regs``, and ``irq_o[3]`` is high while any enabled status bit is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x2C0
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - 5:0 interrupt sources, see below
+   * - 0x2C4
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - 5:0 one enable per status bit
+   * - 0x2C8
+     - ``INT_PENDING``
+     - ROV
+     - 0
+     - ``INT_STATUS`` and ``INT_ENABLE``
 
 .. list-table::
    :header-rows: 1
@@ -650,11 +698,238 @@ Interrupts
 Memory-code window
 ~~~~~~~~~~~~~~~~~~
 
-Offsets 0x8000 to 0xFFFF reach the 4,096 words of the memory-code RAM through its host port (port 7), word w at
-0x8000 + 8 w with its low half first. A write of the low half is held in the block, and a write of the high half
-writes the whole word with it, so software writes both halves in that order. A read returns one half of the word as
-it is in the RAM. An access waits for its grant (within 8 cycles) and a read for its data three cycles later. The
-host changes a code only while no channel uses it, as the code chapter requires.
+Offsets 0x8000 to 0xFFFF reach the 4,096 words of the memory-code RAM through its host port (port 7). A write of the
+low half is held in the block, and a write of the high half writes the whole word with it, so software writes both
+halves in that order. A read returns one half of the word as it is in the RAM. The words are not reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x8000 + 8 w
+     - ``CODE_LO(w)``
+     - RW
+     -
+     - bits 31:0 of code word w (0 to 4,095)
+   * - 0x8004 + 8 w
+     - ``CODE_HI(w)``
+     - RW
+     -
+     - bits 63:32 of code word w
+
+An access waits for its grant (within 8 cycles) and a read for its data three cycles later. The host changes a code
+only while no channel uses it, as the code chapter requires.
+
+Acquisition register block
+--------------------------
+
+Offsets in this section are from 0x2_0000 (``NEN_ACQ_BASE``). The block decodes the low 16 bits of the address. The
+staging registers hold one job with the fields of the acquisition chapter, and a push copies them into the job queue
+and leaves them unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``JOB_CTRL``
+     - RW
+     - 0
+     - 7:0 tag, 8 band, 10:9 capture, 11 half, 15:12 log2_points, 21:16 coherent, 27:22 noncoherent,
+       31:28 requant_shift
+   * - 0x004, 0x008
+     - ``JOB_BLOCK_LO``, ``_HI``
+     - RW
+     - 0
+     - named block, 55 bits (``_HI`` 22:0)
+   * - 0x00C
+     - ``MIX_STEP``
+     - RW
+     - 0
+     - mix_step
+   * - 0x010
+     - ``RESAMPLE_STEP``
+     - RW
+     - 0
+     - resample_step
+   * - 0x014
+     - ``CODE_STEP``
+     - RW
+     - 0
+     - code_step
+   * - 0x018
+     - ``DOPPLER_START``
+     - RW
+     - 0
+     - doppler_start
+   * - 0x01C
+     - ``DOPPLER_STEP``
+     - RW
+     - 0
+     - doppler_step
+   * - 0x020
+     - ``SEARCH``
+     - RW
+     - 0
+     - 6:0 bins, 31:16 threshold
+   * - 0x024
+     - ``START_CHIP``
+     - RW
+     - 0
+     - 15:0 start_chip
+   * - 0x028, 0x030
+     - ``CODE_G1_TAPS``, ``CODE_G2_TAPS``
+     - RW
+     - 0
+     - 13:0 feedback mask, 29:16 output mask
+   * - 0x02C, 0x034
+     - ``CODE_G1_INIT``, ``CODE_G2_INIT``
+     - RW
+     - 0
+     - 13:0 initial value, 31:16 restart count
+   * - 0x038
+     - ``CODE_LENGTH``
+     - RW
+     - 0
+     - 15:0 length, 27:16 memory-code base word, 31 source (1 memory code)
+   * - 0x040
+     - ``PUSH``
+     - WO
+     -
+     - any write pushes the staged job
+   * - 0x044
+     - ``STATUS``
+     - ROV
+     - 0
+     - 2:0 jobs queued (not counting the running one), 3 a job is running, 5:4 phase (0 idle, 1 waiting for its
+       block, 2 capturing, 3 searching or writing its records), 15:8 tag of the running job (0 when idle)
+   * - 0x048
+     - ``JOBS_DONE``
+     - ROV
+     - 0
+     - result records handed to the ring port since reset
+   * - 0x04C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 job done, 1 job ended with a status other than Done
+   * - 0x050
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 1:0 one enable per status bit
+   * - 0x054
+     - ``LAST_RESULT``
+     - ROV
+     - 0
+     - 7:0 tag, 10:8 status, 11 detected, of the latest result record
+
+Tracking register block
+-----------------------
+
+Offsets in this section are from 0x3_0000 (``NEN_TRACK_BASE``). The block decodes the low 16 bits of the address.
+Channel maps hold channel c in bit c mod 32 of word w = c / 32 (words 0 to 2, bits 31:8 of word 2 read zero). The
+symbols are those of the lock detection chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E4C434B
+     - "NLCK"
+   * - 0x010
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - 0 epoch dropped
+   * - 0x014
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - 0 epoch-drop enable
+   * - 0x018
+     - ``INT_PENDING``
+     - ROV
+     - 0
+     - 0 epoch drop, 1 loss, 2 sync, 3 slip, each an enabled status bit set
+   * - 0x020 + 4 w, 0x030 + 4 w
+     - ``LOSS_STATUS(w)``, ``LOSS_ENABLE(w)``
+     - W1C, RW
+     - 0
+     - loss of lock per channel, and enables
+   * - 0x040 + 4 w, 0x050 + 4 w
+     - ``SYNC_STATUS(w)``, ``SYNC_ENABLE(w)``
+     - W1C, RW
+     - 0
+     - bit sync declared per channel, and enables
+   * - 0x060 + 4 w, 0x070 + 4 w
+     - ``SLIP_STATUS(w)``, ``SLIP_ENABLE(w)``
+     - W1C, RW
+     - 0
+     - cycle slip flagged per channel, and enables
+   * - 0x080
+     - ``LOCK_THRESHOLD``
+     - RW
+     - 0x40001A00
+     - 15:0 ``Tc`` (26 dB-Hz), 31:16 ``Tp`` (0.5)
+   * - 0x084
+     - ``SYNC_CTRL``
+     - RW
+     - 0x00010C18
+     - 7:0 ``Sm`` (24), 15:8 ``Sg`` (12), 17:16 ``h`` (1)
+   * - 0x088
+     - ``RECORD_BITS``
+     - RW
+     - 0x20
+     - 6:0 ``R``, 1 to 64
+   * - 0x090, 0x094
+     - ``EPOCH_COMPLETED``, ``EPOCH_DROPPED``
+     - ROV
+     - 0
+     - epochs completed and dropped by the epoch gatherer
+   * - 0x098
+     - ``EPOCH_BANDS``
+     - ROV
+     - 0
+     - bit b: band b reported absent
+   * - 0x0A0 + 4 w, 0x0B0 + 4 w
+     - ``LOCKED(w)``, ``SYNCED(w)``
+     - ROV
+     - 0
+     - lock and bit sync per channel
+   * - 0x200 + 4 c
+     - ``CHAN_CFG(c)``
+     - RW
+     - 0x00000C14
+     - 4:0 ``P`` (0 to 20, 0 is none), 11:8 ``k`` (0 to 12)
+   * - 0x400 + 4 c
+     - ``CHAN_ESTIMATE(c)``
+     - ROV
+     - 0
+     - 15:0 ``cn0``, 31:16 ``pli`` of the last window
+   * - 0x600 + 4 c
+     - ``CHAN_STATUS(c)``
+     - ROV
+     - 0
+     - 0 locked, 1 bit sync, 2 estimate present, 7:3 ``B``, 15:8 windows since the restart (wraps), 23:16 generation
 
 Ports
 -----

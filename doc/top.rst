@@ -253,10 +253,10 @@ Every ready and valid of the decoder is a decode of its state register, so all a
      - front ends and band status, channel staging and commit, loop coefficients, memory-code window, interrupt 3
    * - 0x2_0000 to 0x2_FFFF
      - acquisition (``nen_acq``)
-     - job staging and queue, status, results and interrupt 4 (see the acquisition chapter, ``sw/nen_acq_regs.h``)
+     - job staging and queue, status, results and interrupt 4 (see the registers chapter, ``sw/nen_acq_regs.h``)
    * - 0x3_0000 to 0x3_FFFF
      - tracking (``nen_lock`` with the epoch gatherer's status)
-     - lock settings and status, epoch counts and absent bands, interrupt 5 (see the lock detection chapter,
+     - lock settings and status, epoch counts and absent bands, interrupt 5 (see the registers chapter,
        ``sw/nen_track_regs.h``)
    * - any other address
      - decoder
@@ -265,8 +265,8 @@ Every ready and valid of the decoder is a decode of its state register, so all a
 ``nen_regs_chan`` uses the same AXI4-Lite front end as ``nen_regs``, so the bus rules of the registers chapter hold
 in both windows: one aligned 32-bit word per access, all four strobes set, SLVERR with no effect for an unmapped
 offset, a write to a read-only register or a read of a write-only one, and the access types RW, ROV, W1C and WO. The
-decoder adds about three cycles to every transaction. ``sw/nen_regs_chan.h`` holds the offsets below
-relative to ``NEN_CHAN_BASE``.
+decoder adds about three cycles to every transaction. ``sw/nen_regs_chan.h`` holds the channel block's
+offsets relative to ``NEN_CHAN_BASE``.
 
 Interrupt lines
 ~~~~~~~~~~~~~~~
@@ -305,286 +305,7 @@ Channel register block
 for the band pages, the channel and loop staging with their commits, the memory-code window, and
 ``nen_regs_chan_gen``, which follows the channel generations and issues the loop commits (see below).
 
-Band pages
-~~~~~~~~~~
-
-Band b has a page at 0x100 b. The settings registers stage a ``fe_cfg_t``. A write of bit 0 of ``FE_COMMIT`` copies
-the staged settings to the front end at once and pulses its commit, and the next entry that the front end pops adopts
-them (``FE_CFG_INDEX`` reports its index, ``BAND_STATUS.cfg_pending`` is set until then). A commit while one is pending
-replaces the settings that entry will adopt. The first entry after a core or band reset adopts the settings last
-committed, or the reset values if none was.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 22 8 12 48
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x00
-     - ``FE_DC``
-     - RW
-     - 0
-     - 0 DC removal enable, 12:8 leak shift
-   * - 0x04
-     - ``FE_BLANK``
-     - RW
-     - 0
-     - 0 pulse blanking enable
-   * - 0x08
-     - ``FE_BLANK_LEVEL``
-     - RW
-     - 0
-     - 15:0 threshold (Q4, on abs(I) + abs(Q)), 31:16 hold in valid samples
-   * - 0x0C, 0x10
-     - ``FE_NOTCH0``, ``FE_NOTCH1``
-     - RW
-     - 0
-     - 0 enable, 6:4 pole shift, 12:8 step shift
-   * - 0x14
-     - ``FE_GAIN``
-     - RW
-     - 0x20
-     - 7:0 requantizer gain in 1/32, so the reset settings pass the input unchanged
-   * - 0x18
-     - ``FE_AGC_WINDOW``
-     - RW
-     - 0
-     - 23:0 valid entries per histogram window, 0 is off
-   * - 0x1C
-     - ``FE_COMMIT``
-     - WO
-     -
-     - 0 commit the staged settings, 1 clear the sticky discontinuity
-   * - 0x20, 0x24
-     - ``FE_CFG_INDEX_LO``, ``_HI``
-     - ROV
-     - 0
-     - index of the entry that adopted the last settings
-   * - 0x28
-     - ``FE_DROPPED``
-     - ROV
-     - 0
-     - entries dropped in the sample domain since the last band reset
-   * - 0x2C, 0x30, 0x34
-     - ``FE_GAPS``, ``FE_OVERFLOWS``, ``FE_BLANKED``
-     - ROV
-     - 0
-     - samples emitted with each flag, wrapping
-   * - 0x38
-     - ``FE_RESTARTS``
-     - ROV
-     - 0
-     - 15:0 restarts after a large index jump, 31:16 histogram windows published
-   * - 0x3C, 0x40
-     - ``FE_NOTCH0_ZERO``, ``FE_NOTCH1_ZERO``
-     - ROV
-     - 0
-     - notch zero, Q14, 15:0 I and 31:16 Q
-   * - 0x44
-     - ``BAND_STATUS``
-     - ROV
-     - 0x4
-     - 0 a block is published, 1 discontinuity (sticky), 2 settings pending, 15:8 band generation
-   * - 0x48, 0x4C
-     - ``BAND_PUBLISHED_LO``, ``_HI``
-     - ROV
-     - 0
-     - newest complete block of the ring
-   * - 0x50, 0x54
-     - ``RING_OVERRUNS``, ``RING_FLUSHES``
-     - ROV
-     - 0
-     - blocks written over a held slot, ring flushes
-   * - 0x80 + 0x20 r + 4 k
-     - ``FE_AGC_BIN``
-     - ROV
-     - 0
-     - published count of bin k of rail r (0 is I)
-
-A read of the low word of ``FE_CFG_INDEX`` or ``BAND_PUBLISHED`` captures the high word, and the high word reads the
-captured value, so the two halves belong together when the low word is read first.
-
-Channel staging and commit
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The staging registers hold one ``chan_cfg_t``. ``CH_COMMIT`` names a channel and an action and hands a copy of the
-staged configuration to the lane that owns the channel, so the staging registers may be rewritten as soon as the
-write has answered. One commit is handled at a time. ``CH_COMMIT_STATUS.busy`` is set until the lane has taken it, and
-a commit written while busy, for channel 72 or above, or with action 3 answers SLVERR and has no effect. A start or
-stop commit also flushes the channel's commands in the command queue.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 22 8 12 48
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x200
-     - ``CH_CODE``
-     - RW
-     - 0x03FF0000
-     - 0 memory code, 31:16 length in chips
-   * - 0x204, 0x20C
-     - ``CH_G1_TAPS``, ``CH_G2_TAPS``
-     - RW
-     - 0x02000204, 0x002203A6
-     - 13:0 feedback mask, 29:16 output mask
-   * - 0x208, 0x210
-     - ``CH_G1_INIT``, ``CH_G2_INIT``
-     - RW
-     - 0x000003FF
-     - 13:0 initial value, 31:16 restart count
-   * - 0x214
-     - ``CH_CODE_BASE``
-     - RW
-     - 0
-     - 11:0 memory-code base word, 27:16 secondary-code base word
-   * - 0x218
-     - ``CH_SECONDARY``
-     - RW
-     - 0
-     - 15:0 secondary length, 31:16 subcarrier pattern
-   * - 0x21C, 0x220, 0x224
-     - ``CH_TAP01``, ``CH_TAP23``, ``CH_TAP45``
-     - RW
-     - 0
-     - tap offsets in 1/64 chip, 9:0 the even tap and 25:16 the odd one (very early 0 to noise 5)
-   * - 0x228
-     - ``CH_MODE``
-     - RW
-     - 0
-     - 1:0 mode (0 scalar, 1 vector, 2 hybrid), 15:8 code periods per integration
-   * - 0x22C
-     - ``CH_FIRST_DUMP``
-     - RW
-     - 0
-     - code epoch count of the first dump
-   * - 0x230, 0x234
-     - ``CH_CARR_STEP``, ``CH_CARR_PHASE``
-     - RW
-     - 0
-     - carrier base step and phase, 2^-32 cycle
-   * - 0x238, 0x23C
-     - ``CH_CODE_STEP_LO``, ``_HI``
-     - RW
-     - 0
-     - code base step, 48 bits (``_HI`` 15:0), 2^-48 chip per sample
-   * - 0x240, 0x244
-     - ``CH_CODE_FRAC_LO``, ``_HI``
-     - RW
-     - 0
-     - code phase within the chip, 48 bits
-   * - 0x248
-     - ``CH_CODE_CHIP``
-     - RW
-     - 0
-     - 15:0 chip, 31:16 secondary index
-   * - 0x24C, 0x250
-     - ``CH_START_LO``, ``_HI``
-     - RW
-     - 0
-     - start block, 55 bits (``_HI`` 22:0)
-   * - 0x254, 0x258
-     - ``CH_GEN_G1``, ``CH_GEN_G2``
-     - RW
-     - 0
-     - generator state at chip ``K - 6``: 13:0 register, 31:16 shift count
-   * - 0x25C
-     - ``CH_GEN_CHIP``
-     - RW
-     - 0
-     - generator state: 15:0 chip, 31:16 secondary index
-   * - 0x260
-     - ``CH_COMMIT``
-     - WO
-     -
-     - 6:0 channel, 9:8 action (0 start, 1 update, 2 stop)
-   * - 0x264
-     - ``CH_COMMIT_STATUS``
-     - ROV
-     - 0
-     - 0 busy, 14:8 channel of the last commit, 23:16 that channel's generation
-
-The generation in ``CH_COMMIT_STATUS`` is the one every dump of the channel carries from the commit on, so software
-can tell the dumps of a new track from late ones of the old track.
-
-Loop coefficients
-~~~~~~~~~~~~~~~~~
-
-The coefficient registers stage one ``loop_coef_t``. A write of a channel number to ``LOOP_WRITE`` hands a copy to
-the loop engine, which writes it to the channel's coefficient word without touching the filter state. One write is
-handled at a time, and a write while ``LOOP_STATUS.busy`` is set or for channel 72 or above answers SLVERR.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 22 8 12 48
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x280
-     - ``LOOP_FLAGS``
-     - RW
-     - 0
-     - 0 four-quadrant FLL
-   * - 0x284 + 4 g
-     - ``LOOP_GAIN``
-     - RW
-     - 0
-     - gain g (0 PLL proportional, 1 PLL velocity, 2 PLL acceleration, 3 FLL velocity, 4 FLL acceleration, 5 DLL
-       proportional, 6 DLL velocity, 7 carrier aid): 15:0 signed mantissa, 21:16 shift
-   * - 0x2A4
-     - ``LOOP_WRITE``
-     - WO
-     -
-     - 6:0 channel
-   * - 0x2A8
-     - ``LOOP_STATUS``
-     - ROV
-     - 0
-     - 0 busy, 14:8 channel of the last write
-   * - 0x2AC
-     - ``LOOP_STALE``
-     - ROV
-     - 0
-     - dumps the loop engine dropped for a stale generation, wrapping
-
-Interrupts
-~~~~~~~~~~
-
-``INT_STATUS`` (0x2C0, W1C), ``INT_ENABLE`` (0x2C4, RW) and ``INT_PENDING`` (0x2C8, ROV) work as in ``nen_regs``, and
-``irq_o[3]`` is high while any enabled status bit is set. A source firing in the cycle of a clear wins.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Bit
-     - Source
-   * - 0, 1
-     - band 0, band 1 time lost (band reset)
-   * - 2, 3
-     - band 0, band 1 ring overrun
-   * - 4
-     - a dump dropped by the loop engine for a stale generation
-   * - 5
-     - a channel commit was taken by its lane
-
-Memory-code window
-~~~~~~~~~~~~~~~~~~
-
-Offsets 0x8000 to 0xFFFF reach the 4,096 words of the memory-code RAM through its host port (port 7), word w at
-0x8000 + 8 w with its low half first. A write of the low half is held in the block, and a write of the high half
-writes the whole word with it, so software writes both halves in that order. A read returns one half of the word as
-it is in the RAM. An access waits for its grant (within 8 cycles) and a read for its data three cycles later. The
-host changes a code only while no channel uses it, as the code chapter requires.
+The registers chapter lists every register and field of the block (section Channel register block).
 
 Generations and loop commits
 ----------------------------
