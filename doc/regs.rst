@@ -1032,18 +1032,35 @@ channel and loop staging registers, and ``nen_regs_chan_gen``, which follows the
 Verification
 ------------
 
-``regs_map`` compiles two small C files that include ``sw/nen_regs.h`` and ``sw/nen_regs_chan.h`` and hand their
-register tables to the testbench through DPI. It runs ``nen_regs`` first and ``nen_regs_chan`` after it, each against
-its own header. For every register of the header the test checks the stated reset value and access type over the bus,
-writes the writable mask and a random value and reads them back. It reads every word of the first 4 KB and a sample
-above, expecting OKAY exactly at the readable registers of the header, so a register missing from either side fails.
-It then checks the settings that reach ``nen_time`` and ``nen_dma``, every status field, every SLVERR case above,
-every interrupt source and line, a set meeting a clear, a push and a pop, a reset in the middle of a write followed by
-a read raised in the first cycle after it, and a reset while a push waits. For the channel block it walks the 131
-registers of its header the same way, scans every word up to the code window, drives random values into every
-front-end and ring status field and reads them back live and held by ``FE_SNAPSHOT``, commits front-end settings,
-a channel and loop coefficients against lane and engine models that take them after random waits, and checks the
-SLVERR of a refused commit or coefficient write, a partial write, every interrupt source and the memory-code window.
+``regs_map`` runs three checks in one build. The first two drive ``nen_regs`` and ``nen_regs_chan`` alone, each
+against its own header through a small C file that includes it and hands its register table to the testbench through
+DPI:
+
+* ``nen_regs``: the reset value of every RW, RO and W1C register, the writable mask and a random value within it read
+  back, a scan of every word of the first 4 KB and a sample above, the settings that reach ``nen_time`` and
+  ``nen_dma``, every status field, the SLVERR cases of the block, every interrupt source and line, a set meeting a
+  clear, a push and a pop, a reset in the middle of a write followed by a read raised in the first cycle after it,
+  and a reset while a push waits,
+* ``nen_regs_chan``: the 131 registers of its header the same way, every word up to the code window, random values in
+  every front-end and ring status field read back live and held by ``FE_SNAPSHOT``, front-end, channel and
+  loop-coefficient commits against lane and engine models that take them after random waits, the refused commit and
+  coefficient write, a partial write, every interrupt source and the memory-code window.
+
+The third check runs the whole ``nen_top`` with both bands held in reset and reaches it only through the top's slave.
+A C file includes all four headers, so they must compile together, and lists the 487 registers with their addresses.
+For every register the test reads the reset value (SLVERR and read data zero for WO). An RW register is written with
+all ones, all zeros and a random value, each read back through the writable mask, where a value outside the field's
+legal range must answer SLVERR and leave the register as it was. A write to an RO or ROV register must answer SLVERR
+and leave it unchanged, and a write of ones to a W1C register must leave it at its reset value. The test then reads
+every word of the first 4 KB of each window and a sample above (the channel window up to the code window), expecting
+OKAY exactly at the readable registers of the headers and SLVERR with read data zero elsewhere, and writes every
+unmapped word expecting SLVERR. It also checks addresses outside every window, misaligned reads and writes and six
+strobe patterns other than all ones in each window, the time capture, ring settings refused while the ring is enabled, 64 rejected
+commands filling every status entry so that the next push answers SLVERR, the head outcome, the pops and the command
+interrupt on ``irq_o[2]``, refused and accepted channel commits with the generation and ``irq_o[3]``, a coefficient
+write, front-end commits, four words of the code window, the tracking value ranges, illegal acquisition jobs and a
+full acquisition queue. A failed check of this part is recorded and the walk goes on, so one run lists every register
+that disagrees with the headers.
 
 ``regs_system`` joins ``nen_regs``, ``nen_time`` and ``nen_dma`` with a host memory model and drives them only through
 the header's offsets. It follows the time base with the reference model of the time chapter and checks an event

@@ -66,7 +66,12 @@ Unit tests
    * - ``dma_cmdq``
      - Command queue with six lane models: every outcome and its order, a saturated channel not blocking others (R3), SLVERR on the 65th reservation (P4), flushes on stop, start and time loss in every cycle of a dispatch (P2), reset.
    * - ``regs_map``
-     - Every register of the C header: reset value, access type, writable bits, SLVERR cases, interrupts, reset in mid-write with a read in the first cycle after it.
+     - ``nen_regs`` and ``nen_regs_chan`` alone against their headers (SLVERR cases, interrupts, snapshot, commits, reset
+       in mid-write with a read in the first cycle after it), then all 487 registers of the four headers through the
+       top's slave: reset value, access type, writable bits, every word of the first 4 KB of each window, SLVERR
+       outside the windows, misaligned and partial accesses, refused ring, commit, tracking and acquisition writes,
+       full command and job queues. Fails on two registers: ``INT_ENABLE`` of the main block keeps all 32 bits, and
+       ``RING_SIZE`` refuses a legal size written with bits above 4:0 set.
    * - ``regs_system``
      - Registers, time base and DMA together through header offsets: event record in memory, PPS around a phase step, commands and full-queue SLVERR.
    * - ``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``

@@ -1,11 +1,11 @@
-// Every register of both register blocks against their C headers, plus SLVERR cases, interrupts and resets.
+// Both register blocks alone against their C headers, then every register of the four headers through the top.
 `timescale 1ns / 1ps
 
 module tb_regs_map;
   import nen_pkg::*;
 
   localparam int unsigned Rings = 4;
-  localparam longint unsigned WatchdogCycles = 1_000_000;
+  localparam longint unsigned WatchdogCycles = 5_000_000;
 
   // header table through DPI
   import "DPI-C" function int nen_reg_count();
@@ -106,6 +106,17 @@ module tb_regs_map;
       .rst_ni (rst_ni),
       .start_i(chan_start),
       .done_o (chan_done)
+  );
+
+  // every register of the four headers through the top's slave, run alongside
+  logic top_done;
+  int unsigned top_failures;
+  int unsigned top_checks;
+
+  regs_top_check u_top (
+      .done_o    (top_done),
+      .failures_o(top_failures),
+      .checks_o  (top_checks)
   );
 
   always @(negedge rst_ni) resets++;
@@ -563,6 +574,13 @@ module tb_regs_map;
     chan_start = 1'b1;
     wait (chan_done);
     checks += u_chan.checks;
+
+    wait (top_done);
+    checks += longint'(top_checks);
+    if (top_failures != 0) begin
+      foreach (u_top.failed[k]) $display("regs_map: failed at the top: %s", u_top.failed[k]);
+      $fatal(1, "%0d register checks failed through the top's slave", top_failures);
+    end
 
     if (checks < 4000) $fatal(1, "too few checks: %0d", checks);
     $display("regs_map: %0d registers in the header, %0d checks, %0d cycles", nen_reg_count(),
