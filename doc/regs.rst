@@ -1059,7 +1059,9 @@ strobe patterns other than all ones in each window, the time capture, ring setti
 commands filling every status entry so that the next push answers SLVERR, the head outcome, the pops and the command
 interrupt on ``irq_o[2]``, refused and accepted channel commits with the generation and ``irq_o[3]``, a coefficient
 write, front-end commits, four words of the code window, the tracking value ranges, illegal acquisition jobs and a
-full acquisition queue. A failed check of this part is recorded and the walk goes on, so one run lists every register
+full acquisition queue. Last, every RW register is moved away from its reset value and the rings are enabled, the
+core alone is reset, a read raised in the first cycle after the reset must be answered, and every register must read
+its reset value again. A failed check of this part is recorded and the walk goes on, so one run lists every register
 that disagrees with the headers.
 
 ``regs_system`` joins ``nen_regs``, ``nen_time`` and ``nen_dma`` with a host memory model and drives them only through

@@ -584,6 +584,47 @@ module regs_top_check (
   endtask
 
   // ==========================================================================
+  // CORE RESET
+  // ==========================================================================
+  // Every RW register away from its reset value, then a core reset alone with the bands still
+  // held. A read raised in the first cycle after the reset is answered, and every register reads
+  // its reset value again.
+  task automatic core_reset();
+    logic [31:0] data;
+    int unsigned delay;
+    for (int i = 0; i < nen_map_count(); i++) begin
+      string name = nen_map_name(i);
+      logic [31:0] value;
+      if (nen_map_access(i) != AccessRw || starts(name, "MAIN.RING_CTRL")) continue;
+      value = legal_random(name, nen_map_mask(i));
+      for (int k = 0; k < 4 && (value & nen_map_mask(i)) == nen_map_reset(i); k++) begin
+        value = legal_random(name, nen_map_mask(i));
+      end
+      wr({name, " before the reset"}, nen_map_address(i), value & nen_map_mask(i));
+    end
+    // the rings are enabled last, because their settings are refused while enabled
+    for (int r = 0; r < 4; r++)
+      wr("RING_CTRL before the reset", at($sformatf("MAIN.RING_CTRL(%0d)", r)), 32'h1);
+    @(posedge clk);
+    #1ps rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(
+          !axil_rsp.aw_ready && !axil_rsp.w_ready && !axil_rsp.ar_ready && !axil_rsp.b_valid &&
+                !axil_rsp.r_valid && irq == '0,
+          "slave or interrupt active in reset");
+    end
+    repeat (10) @(posedge clk);
+    #1ps rst_n = 1'b1;
+    delay = u_host.delay_max;
+    u_host.delay_max = 0;
+    rd_check("ID read in the first cycle after the reset", at("MAIN.ID"), nen_map_reset(
+             find(at("MAIN.ID"))));
+    u_host.delay_max = delay;
+    reset_values();
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   // The acquisition and tracking interrupt enables are only set during the walk, with no status
@@ -623,6 +664,7 @@ module regs_top_check (
     chan_block();
     track_block();
     acq_block();
+    core_reset();
 
     $display("regs_top: %0d registers of the four headers, %0d checks, %0d failed, %0d cycles",
              count, checks, failed.size(), cycle);
