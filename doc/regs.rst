@@ -493,10 +493,11 @@ committed, or the reset values if none was.
      - 23:0 published count of histogram bin k (0 to 7) of rail r (0 is I, 1 is Q)
 
 Every ROV register of a page except ``BAND_STATUS`` and ``BAND_PUBLISHED`` is a statistic. The statistics change at
-sample rate, and a histogram bank is published whole at the end of each window. To read one consistent set, software writes 1 to ``FE_SNAPSHOT``, reads what it needs and writes 0.
-While the hold bit is set the statistics read from a copy taken in the cycle of that write, and a further write of 1
-takes a new copy. ``BAND_STATUS`` and ``BAND_PUBLISHED`` are always live, so settings can be polled while a set is
-held. Without the hold bit every statistic reads its live value.
+sample rate, and a histogram bank is published whole at the end of each window. To read one consistent set, software
+writes 1 to ``FE_SNAPSHOT``, reads what it needs and writes 0. While the hold bit is set the statistics read from a
+copy taken in the cycle of that write, and a further write of 1 takes a new copy. Without the hold bit every
+statistic reads its live value. ``BAND_STATUS`` and ``BAND_PUBLISHED`` are always live, so settings can be polled
+while a set is held.
 
 A read of the low word of ``FE_CFG_INDEX`` or ``BAND_PUBLISHED`` captures the high word, and the high word reads the
 captured value, so the two halves belong together when the low word is read first.
@@ -506,8 +507,8 @@ Channel staging and commit
 
 The staging registers hold one ``chan_cfg_t``. ``CH_COMMIT`` names a channel and an action and hands a copy of the
 staged configuration to the lane that owns the channel, so the staging registers may be rewritten as soon as the
-write has answered. One commit is handled at a time. ``CH_COMMIT_STATUS.busy`` is set until the lane has taken it. A start or
-stop commit also flushes the channel's commands in the command queue.
+write has answered. One commit is handled at a time, and ``CH_COMMIT_STATUS.busy`` is set until the lane has taken
+it. A start or stop commit also flushes the channel's commands in the command queue.
 
 .. list-table::
    :header-rows: 1
@@ -1055,9 +1056,9 @@ and leave it unchanged, and a write of ones to a W1C register must leave it at i
 every word of the first 4 KB of each window and a sample above (the channel window up to the code window), expecting
 OKAY exactly at the readable registers of the headers and SLVERR with read data zero elsewhere, and writes every
 unmapped word expecting SLVERR. It also checks addresses outside every window, misaligned reads and writes and six
-strobe patterns other than all ones in each window, the time capture, ring settings refused while the ring is enabled, 64 rejected
-commands filling every status entry so that the next push answers SLVERR, the head outcome, the pops and the command
-interrupt on ``irq_o[2]``, refused and accepted channel commits with the generation and ``irq_o[3]``, a coefficient
+strobe patterns other than all ones in each window, the time capture, ring settings refused while the ring is
+enabled, 64 rejected commands filling every status entry so that the next push answers SLVERR, the head outcome, the
+pops and the command interrupt on ``irq_o[2]``, refused and accepted channel commits with the generation and ``irq_o[3]``, a coefficient
 write, front-end commits, four words of the code window, the tracking value ranges, illegal acquisition jobs and a
 full acquisition queue. Last, every RW register is moved away from its reset value and the rings are enabled, the
 core alone is reset, a read raised in the first cycle after the reset must be answered, and every register must read
