@@ -34,7 +34,7 @@ line is gone.
    "m022","lane","rtl/lane/nen_corr_track.sv","283","tap_valid_q <= sample_slot && !load_i && (valid_a || dump);","tap_valid_q <= sample_slot || !load_i && (valid_a || dump);","lane"
    "m023","lane","rtl/lane/nen_lane_sched.sv","217","assign request_resume = (load && any_resume) ? oldest : '0;","assign request_resume = (load || any_resume) ? oldest : '0;","sched_unit"
    "m024","loop","rtl/loop/nen_loop.sv","359","stale_valid_q  <= token[OffWriteBack] && !generation_ok_q;","stale_valid_q  <= token[OffWriteBack + 1] && !generation_ok_q;","loop_unit"
-   "m025","regs","rtl/regs/nen_regs_axil.sv","127","axil_rsp_o.r_valid  = (state_q == SlaveReadResponse);","axil_rsp_o.r_valid  = (state_q != SlaveReadResponse);","regs_map"
+   "m025","regs","rtl/regs/nen_regs_axil.sv","127","axil_rsp_o.r_valid  = (state_q == SlaveReadResponse);","axil_rsp_o.r_valid  = (state_q != SlaveReadResponse);","regs_system"
    "m026","smem","rtl/smem/nen_smem.sv","187","if (flush_i) flushes_q <= flushes_q + 1'b1;","if (flush_i) flushes_q <= flushes_q - 1'b1;","smem_ring"
    "m027","smem","rtl/smem/nen_smem_port.sv","50","assign pop = req_i.pop && (count_q != '0) && !req_i.start;","assign pop = req_i.pop || (count_q != '0) && !req_i.start;","smem_ring"
    "m028","time","rtl/time/nen_time.sv","294","borrow0_q       <= diff0[SegWidth];","borrow0_q       <= diff0[SegWidth - 1];","time_pps"

@@ -70,8 +70,7 @@ Unit tests
        in mid-write with a read in the first cycle after it), then all 487 registers of the four headers through the
        top's slave: reset value, access type, writable bits, every word of the first 4 KB of each window, SLVERR
        outside the windows, misaligned and partial accesses, refused ring, commit, tracking and acquisition writes,
-       full command and job queues, and every reset value again after a core reset with a read in its first cycle. Fails on two registers: ``INT_ENABLE`` of the main block keeps all 32 bits, and
-       ``RING_SIZE`` refuses a legal size written with bits above 4:0 set.
+       full command and job queues, and every reset value again after a core reset with a read in its first cycle.
    * - ``regs_system``
      - Registers, time base and DMA together through header offsets: event record in memory, PPS around a phase step, commands and full-queue SLVERR.
    * - ``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``

@@ -122,7 +122,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 
 - The six tests of the shared top-level bench (`top_cmds`, `top_time`, `top_axi`, `top_reset`, `top_r1`, `top_50ms`) stop about 1 us into the run on the front-end assertion `OneEntryInSlot` of band 1's second notch, so none of their checks has run and commands at the top, PPS and events at the top, AXI errors at the top, resets in mid-traffic at the top, R1 and the 50 ms run have no result. `top_smoke` and `top_notch` do not hit it. The cause is not found.
 - `top_epoch` fails: the gatherer drops two of the first epochs with no reset or commit, so the epoch cases behind it (partial set, overflow during an epoch, band reset with an epoch open, mode switch) are not reached. Record sets used to lose records in `nen_dma` staging, and record ports now wait while their ring's staging area is full, after which the first two sets reach the ring whole.
-- `regs_map` fails on two registers of the main block through the top's slave: `INT_ENABLE` keeps all 32 bits instead of one enable per status bit, and `RING_SIZE` refuses a legal size (7 to 31 in bits 4:0) written with higher bits set. Every other register of the four headers matches.
 - The acquisition decision agreement is 97.9% (424 of 433 trials) against the 98% target, and the run stopped at 433 of the 500 trials. The code spectrum is transformed at unit scale and shifted afterwards, and its rounding spreads the fixed-point peak ratio by 4 to 7% against the float search. Scaling the replica before the transform gave 98.0% in 200 model-only trials and is not made.
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
 - A restart commit that reaches a lane while it or its slice still holds an epoch from before a band reset (a few hundred cycles after the time loss) can still hold the epochs.
