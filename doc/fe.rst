@@ -48,10 +48,43 @@ core restarts at the new index instead, with the ring flushed so that no block i
 goes backwards (only possible through a fault) is a large jump, because ``d`` wraps. A restart other than the first
 after a reset increments ``status.restarts``.
 
-Overflow samples do not pass the arithmetic below and leave its state untouched. Before it emits them the core waits
-until every sample already in the pipeline has left it, then emits one overflow sample per core cycle. A fill of
-``d`` indices therefore takes about ``d + 20`` cycles, during which about ``d / 8`` new samples arrive. A short fill
-fits in the FIFO, and a long one can cause a further overflow about eight times shorter, handled the same way.
+Overflow samples do not pass the arithmetic below and leave its state untouched. The sequencer does not wait for the
+pipeline to empty before a fill. After popping an entry with ``d`` missing indices it spends ``d`` cycles on overflow
+samples, one per cycle, and then issues the entry. Each overflow sample passes a delay line exactly as long as the
+pipeline (see Pipeline), so it reaches the output after the result of the entry before and ahead of the entry itself,
+never in the same cycle as a result. Only a restart waits until the pipeline is empty, because the ring is flushed
+before its first sample.
+
+Overflow recovery
+~~~~~~~~~~~~~~~~~
+
+An entry with ``d`` missing indices holds the sequencer for ``d + 5`` cycles from its pop, and one without for 4
+cycles. That is at most 4 cycles per index the entry accounts for, against 7.9992 core cycles per sample at the
+fastest legal rate (48 MHz + 100 ppm at 384 MHz). Every sample therefore leaves at least 3.99 cycles to work off a
+backlog, and the front end always catches up once the sample rate is back within its limit. We give the recovery as a
+rule that ``fe_overflow`` checks after every burst:
+
+* Let ``k`` be the longest run of overflow samples that a burst causes. The last entry that the FIFO refuses is at most
+  ``ceil(10 (k + 5) / 3.99) + 3`` samples after the last sample of the burst.
+
+The 10 entries are the 8 in the FIFO, the one in the sequencer and the one written as the burst ends, and the 3 samples
+cover the read pointer crossing into the sample domain. A burst at ``r`` times the rate, with ``r`` below 8, settles at
+about ``k = (5 r - 8) / (8 - r)`` indices between entries, so ``k = 3`` at four times the rate and the bound is 24
+samples. From eight times the rate on the sequencer falls behind during the burst and ``k`` grows with its length, and
+a stall of the core acts the same way. A long fill can overflow the FIFO again, about eight times shorter, and the
+rule covers that through ``k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Disturbance at +100 ppm
+     - Last refused entry after its end (bound)
+   * - 80 edges at 3, 4, 6 and 8 times the rate
+     - 1, 2, 10 and 10 samples (21, 24, 29 and 34)
+   * - 320 edges at 4 times the rate
+     - 1 sample (24)
+   * - core clock stopped for 40 and 300 samples
+     - 1 and 42 samples (104 and 754)
 
 An entry with valid low is a gap. It passes the pipeline as a token, reaches the ring as a zero sample with the gap
 flag and changes no arithmetic state.
@@ -434,6 +467,11 @@ end keeps up with a sample clock 100 ppm fast (one sample per 7.9992 cycles) wit
 shares two 16 x 16 multipliers over its four cycles for the filter and the gradient, has two more for ``|z|^2``, and
 closes its weight loop in four cycles, which is why the gradient is delayed. A sample leaves on ``out_o`` 23 cycles
 after the cycle in which it was popped.
+
+From the issue register to the requantizer output the pipeline takes 19 cycles (1 + 5 for DC removal and blanking,
+5 for each notch, 3 for the requantizer) whatever the settings. ``nen_fe`` passes that latency to the sequencer for
+the delay line of the overflow samples, and an assertion checks that every result arrives exactly that long after its
+issue, so a stage whose latency changes is caught at once.
 
 Ports
 -----

@@ -23,7 +23,7 @@ line is gone.
    "m011","fe","rtl/fe/nen_fe_notch.sv","285","if (stage_q[5] && process_q[5]) pending_q[1] <= increment;","if (stage_q[5] || process_q[5]) pending_q[1] <= increment;","fe_dsp"
    "m012","fe","rtl/fe/nen_fe_notch.sv","360","if (process_q[3]) begin","if (process_q[3 + 1]) begin","fe_dsp"
    "m013","fe","rtl/fe/nen_fe_requant.sv","83","sample_q   <= zero_q ? '0 : '{q: round_saturate(scaled_q[1]), i: round_saturate(scaled_q[0])};","sample_q   <= zero_q ? '1 : '{q: round_saturate(scaled_q[1]), i: round_saturate(scaled_q[0])};","fe_dsp"
-   "m014","fe","rtl/fe/nen_fe_seq.sv","113","if (!issue) state_q <= StateDrain;","if (issue) state_q <= StateDrain;","fe_reset"
+   "m014","fe","rtl/fe/nen_fe_seq.sv","118","if (!issue) state_q <= restart ? StateDrain : StateFill;","if (issue) state_q <= restart ? StateDrain : StateFill;","fe_reset"
    "m015","lane","rtl/lane/nen_chctx.sv","349","assign final_take = final_valid_i && wb_final_ready;","assign final_take = final_valid_i || wb_final_ready;","lane"
    "m016","lane","rtl/lane/nen_chctx.sv","609","end else if (close_alive && wb_close.wait_update) begin","end else if (close_alive || wb_close.wait_update) begin","lane"
    "m017","lane","rtl/lane/nen_chctx_status.sv","60","stage_count_q <= '0;","stage_count_q <= '1;","lane"

@@ -33,6 +33,8 @@ Unit tests
      - Generated IF with a GPS signal, two CW tones and pulses at +100 ppm, every ring sample and flag bit-exact against the C model, both notches converging, settings changed mid-run.
    * - ``fe_reset``
      - Band reset alone and core reset alone in mid-traffic, stalls longer than the ring, the sample counter across 2^32, an access in the first cycle after each reset (R2).
+   * - ``fe_overflow``
+     - Sample clock at +100 ppm with bursts at 3 to 8 times the rate and core clock stalls of 40 and 300 samples. Every index once, every overflow sample on an index the FIFO refused and every refused index filled, drops ending within the recovery bound of the front-end chapter after each burst, drop and overflow counters.
    * - ``smem_ring``
      - Writer at +100 ppm with all four readers streaming, port occupancy, starvation, release, hold, flush, overrun and reset in mid-traffic.
    * - ``dv_fe_xcheck``

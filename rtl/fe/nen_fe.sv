@@ -99,6 +99,9 @@ module nen_fe
   assign band_event = in_reset_sync && !in_reset_q;
 
   // SEQUENCER
+  // Issue register, DC removal and blanking, the notches and the requantizer
+  localparam int unsigned PipelineLatency = 1 + 5 + FeNotches * 5 + 3;
+
   fe_cfg_t cfg_staged;
   logic cfg_pending;
   sample_index_t cfg_index;
@@ -114,7 +117,9 @@ module nen_fe
   logic seq_out_valid;
   fe_sample_t seq_out;
 
-  nen_fe_seq u_seq (
+  nen_fe_seq #(
+      .LATENCY(PipelineLatency)
+  ) u_seq (
       .clk_i          (clk_i),
       .rst_ni         (datapath_rst_n),
       .run_i          (!in_reset_sync),

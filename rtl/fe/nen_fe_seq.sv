@@ -1,7 +1,9 @@
 // Front-end sequencer: pops the band FIFO, restores every index and orders fills with the pipeline.
 module nen_fe_seq
   import nen_pkg::*;
-(
+#(
+    parameter int unsigned LATENCY = 19  // cycles from an issue to its result on done_valid_i
+) (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          run_i,            // band out of reset in the core's view
@@ -63,6 +65,8 @@ module nen_fe_seq
   fe_cfg_t cfg_staged_q;
   sample_index_t cfg_index_q;
   logic issue;
+  logic restart;
+  logic fill_issue;
   logic fill_out;
   logic flush;
   logic jump_small;
@@ -71,10 +75,11 @@ module nen_fe_seq
   assign fifo_pop_o = (state_q == StateIdle) && fifo_valid_i && run_i;
   assign low_sum = {1'b0, entry_q.index[HalfWidth-1:0]} + {1'b0, ~last_q[HalfWidth-1:0]};
   assign jump_small = (missing_high_q == '0) && (missing_low_q <= half_t'(RingSamples));
+  assign restart = !started_q || !jump_small;
   assign issue = ((state_q == StateDecide) && started_q && !restart_q && jump_small &&
                   (missing_low_q == '0)) || (state_q == StateIssue);
-  assign fill_out = (state_q == StateFill);
-  assign flush = (state_q == StateDrain) && (in_flight_q == '0) && restart_q;
+  assign fill_issue = (state_q == StateFill);
+  assign flush = (state_q == StateDrain) && (in_flight_q == '0);
 
   // The missing count is n - p - 1, formed as n + ~p over two cycles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,19 +113,15 @@ module nen_fe_seq
         StateDecide: begin
           last_q    <= entry_q.index;
           started_q <= 1'b1;
-          restart_q <= !started_q || !jump_small;
+          restart_q <= restart;
           fill_q    <= fill_t'(missing_low_q);
-          if (!issue) state_q <= StateDrain;
+          if (!issue) state_q <= restart ? StateDrain : StateFill;
           else state_q <= StateIdle;
         end
         StateDrain: begin
           if (in_flight_q == '0) begin
-            if (restart_q) begin
-              fill_q  <= fill_t'(entry_q.index[BlockOffsetWidth-1:0]);
-              state_q <= (entry_q.index[BlockOffsetWidth-1:0] == '0) ? StateIssue : StateFill;
-            end else begin
-              state_q <= StateFill;
-            end
+            fill_q  <= fill_t'(entry_q.index[BlockOffsetWidth-1:0]);
+            state_q <= (entry_q.index[BlockOffsetWidth-1:0] == '0) ? StateIssue : StateFill;
           end
         end
         StateFill: begin
@@ -135,6 +136,21 @@ module nen_fe_seq
       endcase
     end
   end
+
+  // FILL DELAY
+  // A fill passes a delay line as long as the pipeline, so it leaves between the results of the
+  // entries issued before and after it and the sequencer need not wait for the pipeline to drain.
+  logic [LATENCY-1:0] fill_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_delay_q <= '0;
+    end else begin
+      fill_delay_q <= {fill_delay_q[LATENCY-2:0], fill_issue};
+    end
+  end
+
+  assign fill_out = fill_delay_q[LATENCY-1];
 
   // Only restarts after the first entry since the reset are counted.
   logic restart_after_start_q;
@@ -268,8 +284,45 @@ module nen_fe_seq
   // ASSERTIONS
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
-  FillAfterDrain :
+  FillBetweenResults :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_out |-> !done_valid_i);
+
+  DrainOnlyToRestart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StateDrain |-> restart_q);
+
+  FillCountPositive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StateFill |-> fill_q != '0);
+
+  FlushAfterFills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> fill_delay_q == '0);
+
+  // A gap of k indices holds the sequencer for k + 5 cycles from its pop, less than the
+  // k + 1 sample periods it stands for, so the FIFO drains after an overflow.
+  GapFillsAtOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StateDecide && !issue && !restart |=> state_q == StateFill);
+
+  FillCountsDown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StateFill && fill_q != fill_t'(1) |=> state_q == StateFill);
+
+  FillEndsWithIssue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StateFill && fill_q == fill_t'(1) |=> state_q == StateIssue);
+
+  // The delay line must match the pipeline, or fills and results would leave out of order.
+  logic [LATENCY-1:0] issue_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_delay_q <= '0;
+    end else begin
+      issue_delay_q <= {issue_delay_q[LATENCY-2:0], issue};
+    end
+  end
+
+  PipelineLatencyMatches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_delay_q[LATENCY-1] == done_valid_i);
 
   IssueFourApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |=> !issue [* 3]);
