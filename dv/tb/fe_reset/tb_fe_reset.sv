@@ -101,6 +101,7 @@ module tb_fe_reset;
   task automatic short_stall();
     longint unsigned fills0;
     logic [FeCountWidth-1:0] dropped0;
+    logic [FeCountWidth-1:0] dropped1;
     int unsigned flushes0;
     fills0   = u_monitor.fills;
     dropped0 = status.dropped;
@@ -108,7 +109,10 @@ module tb_fe_reset;
     clk_run  = 1'b0;
     samples(300);
     clk_run = 1'b1;
-    samples(3000);
+    samples(1000);
+    dropped1 = status.dropped;
+    samples(2000);
+    check(status.dropped == dropped1, "FIFO still overflows 1,000 samples after a short stall");
     check(u_monitor.fills - fills0 >= 280, $sformatf(
           "short stall filled %0d", u_monitor.fills - fills0));
     check(64'(status.dropped - dropped0) == u_monitor.fills - fills0, $sformatf(
