@@ -55,6 +55,9 @@ pipeline (see Pipeline), so it reaches the output after the result of the entry 
 never in the same cycle as a result. Only a restart waits until the pipeline is empty, because the ring is flushed
 before its first sample.
 
+An entry with valid low is a gap. It passes the pipeline as a token, reaches the ring as a zero sample with the gap
+flag and changes no arithmetic state.
+
 Overflow recovery
 ~~~~~~~~~~~~~~~~~
 
@@ -72,7 +75,7 @@ cover the read pointer crossing into the sample domain. A burst at ``r`` times t
 about ``k = (5 r - 8) / (8 - r)`` indices between entries, so ``k = 3`` at four times the rate and the bound is 24
 samples. From eight times the rate on the sequencer falls behind during the burst and ``k`` grows with its length, and
 a stall of the core acts the same way. A long fill can overflow the FIFO again, about eight times shorter, and the
-rule covers that through ``k``.
+rule covers that through ``k``. In ``fe_overflow`` the last refused entry came well inside the bound.
 
 .. list-table::
    :header-rows: 1
@@ -85,9 +88,6 @@ rule covers that through ``k``.
      - 1 sample (24)
    * - core clock stopped for 40 and 300 samples
      - 1 and 42 samples (104 and 754)
-
-An entry with valid low is a gap. It passes the pipeline as a token, reaches the ring as a zero sample with the gap
-flag and changes no arithmetic state.
 
 Output
 ~~~~~~
