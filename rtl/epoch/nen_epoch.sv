@@ -17,6 +17,7 @@ module nen_epoch
     input  latch_t        [   Lanes-1:0] latch_i,
     // time base
     input  epoch_sched_t                 epoch_i,
+    output logic                         offer_hold_o,
     input  epoch_entry_t  [   Bands-1:0] entry_i,
     input  epoch_skew_t                  skew_i,
     input  logic                         epoch_commit_i,
@@ -94,6 +95,10 @@ module nen_epoch
   epoch_buf_t     [Buffers-1:0] buf_q;
   logic           [  Bands-1:0] band_absent_q;
   logic                         sched_valid_q;
+  logic                         current_valid_q;  // the presented epoch holds a buffer
+  logic                         current_q;
+  logic           [Buffers-1:0] current_mask;
+  logic                         offer_hold_q;
   logic           [Buffers-1:0] full;
   logic           [Buffers-1:0] match;
   logic           [Buffers-1:0] cut_now;
@@ -108,6 +113,7 @@ module nen_epoch
   assign epoch_new = epoch_i.valid && !sched_valid_q;
   assign free_slot = (busy_q != '1);
   assign free_index = busy_q[0];
+  assign current_mask = (current_valid_q && epoch_i.valid) ? Buffers'(1) << current_q : '0;
 
   for (genvar p = 0; p < Buffers; p++) begin : g_match
     logic index_hit;
@@ -255,9 +261,19 @@ module nen_epoch
       buf_q <= '0;
       band_absent_q <= '0;
       sched_valid_q <= 1'b0;
+      current_valid_q <= 1'b0;
+      current_q <= 1'b0;
+      offer_hold_q <= 1'b0;
       emit_bank_q <= 1'b0;
     end else begin
       sched_valid_q <= epoch_i.valid;
+      offer_hold_q  <= (busy_q & ~current_mask) != '0;
+      if (!epoch_i.valid || drop_new) begin
+        current_valid_q <= 1'b0;
+      end else if (epoch_new) begin
+        current_valid_q <= 1'b1;
+        current_q <= free_index;
+      end
       band_absent_q <= (band_absent_q & ~{Bands{epoch_commit_i}}) | time_lost_i;
 
       if (emit_start) begin
@@ -329,6 +345,12 @@ module nen_epoch
       end
     end
   end
+
+  // OFFER HOLD
+  // A lane and its crossing slice can queue several epochs, and each epoch takes a buffer when it is presented.
+  // The presented epoch is held back from the lanes while the other buffer is still busy, so the next epoch always
+  // finds a free buffer unless the schedule was committed again.
+  assign offer_hold_o = offer_hold_q;
 
   // STATUS
   logic [31:0] completed_q;

@@ -368,6 +368,13 @@ module nen_top
   // epoch at once, so without this the schedule would run ahead of the samples and the gatherer
   // would write epochs long before their sample. A band that has delivered no sample since the
   // reset is not held back.
+  //
+  // No epoch is offered while the gatherer holds it back, which it does until the buffer of the
+  // previous epoch is free. A lane and its crossing slice queue up to three epochs, and the
+  // gatherer takes a buffer for each one when it is presented, so without the hold the schedule
+  // runs ahead of a band that has not started and the gatherer drops the epochs that find both
+  // of its buffers busy.
+  logic                   epoch_hold;
   logic       [Lanes-1:0] epoch_taken_q;
   logic       [Lanes-1:0] epoch_taken;
   logic       [Lanes-1:0] epoch_skip;
@@ -398,7 +405,7 @@ module nen_top
 
   for (genvar l = 0; l < Lanes; l++) begin : g_epoch_skip
     assign epoch_skip[l] = epoch_status.band_absent[l/LanesPerBand];
-    assign epoch_wait[l] = !epoch_due_q[l/LanesPerBand];
+    assign epoch_wait[l] = !epoch_due_q[l/LanesPerBand] || epoch_hold;
   end
 
   assign epoch_valid   = epoch_sched.valid ? ~(epoch_taken_q | epoch_skip | epoch_wait) : '0;
@@ -448,6 +455,7 @@ module nen_top
       .latch_ready_o (latch_ready),
       .latch_i       (latch),
       .epoch_i       (epoch_sched),
+      .offer_hold_o  (epoch_hold),
       .entry_i       (epoch_entry),
       .skew_i        (epoch_skew),
       .epoch_commit_i(time_commit.epoch),

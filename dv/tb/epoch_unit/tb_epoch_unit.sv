@@ -2,6 +2,7 @@
 module tb_epoch_unit;
   timeunit 1ps; timeprecision 1ps;
   import nen_pkg::*;
+  import nen_model_epoch_dpi::*;
 
   localparam int Lanes = 6;
   localparam int Channels = 72;
@@ -11,28 +12,29 @@ module tb_epoch_unit;
   localparam longint Watchdog = 3_000_000;
   localparam longint unsigned FarIndex = 64'd4_800_000_000;  // band-0 index of the first epoch
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #1302 clk = ~clk;
 
   // DEVICE UNDER TEST
-  logic         [  Lanes-1:0] latch_valid = '0;
-  logic         [  Lanes-1:0] latch_ready;
-  epoch_latch_t [  Lanes-1:0] latch = '0;
-  epoch_sched_t               epoch = '0;
-  epoch_entry_t [        1:0] entry = '0;
-  epoch_skew_t                skew = '0;
-  logic                       epoch_commit = 1'b0;
-  logic         [        1:0] time_lost = '0;
-  logic         [Channels-1:0] locked = '0;
-  ring_cfg_t                  ring_cfg = '0;
-  ring_status_t               ring_status = '0;
-  logic                       rec_valid;
-  logic                       rec_ready = 1'b0;
-  record_t                    rec;
-  epoch_status_t              status;
+  logic          [   Lanes-1:0] latch_valid = '0;
+  logic          [   Lanes-1:0] latch_ready;
+  epoch_latch_t  [   Lanes-1:0] latch = '0;
+  epoch_sched_t                 epoch = '0;
+  logic                         offer_hold;
+  epoch_entry_t  [         1:0] entry = '0;
+  epoch_skew_t                  skew = '0;
+  logic                         epoch_commit = 1'b0;
+  logic          [         1:0] time_lost = '0;
+  logic          [Channels-1:0] locked = '0;
+  ring_cfg_t                    ring_cfg = '0;
+  ring_status_t                 ring_status = '0;
+  logic                         rec_valid;
+  logic                         rec_ready = 1'b0;
+  record_t                      rec;
+  epoch_status_t                status;
 
   nen_epoch u_dut (
       .clk_i         (clk),
@@ -41,6 +43,7 @@ module tb_epoch_unit;
       .latch_ready_o (latch_ready),
       .latch_i       (latch),
       .epoch_i       (epoch),
+      .offer_hold_o  (offer_hold),
       .entry_i       (entry),
       .skew_i        (skew),
       .epoch_commit_i(epoch_commit),
@@ -109,6 +112,9 @@ module tb_epoch_unit;
   int unsigned lost_entries = 0;
   int unsigned cut_entries = 0;
   int unsigned invalid_entries = 0;
+  int unsigned model_sets = 0;
+  int unsigned sets_total = 0;  // not cleared by the reset
+  int unsigned hold_checks = 0;
 
   // LANE MODELS
   typedef struct {
@@ -117,8 +123,8 @@ module tb_epoch_unit;
     longint       not_before;
   } pending_t;
 
-  pending_t lane_queue[Lanes][$];
-  bit       offering[Lanes];
+  pending_t lane_queue[Lanes] [$];
+  bit       offering  [Lanes];
 
   // TIME-BASE STROBES
   typedef struct {
@@ -132,15 +138,15 @@ module tb_epoch_unit;
   } skew_strobe_t;
 
   entry_strobe_t entry_queue[2][$];
-  skew_strobe_t  skew_queue[$];
+  skew_strobe_t skew_queue[$];
 
   // SETTINGS
   int unsigned ready_percent = 70;
   int unsigned gap_max = 12;
-  bit          enabled[Channels];
-  int          stop_after_sample = -1;  // channel stopped between the epoch sample and its latch
+  bit enabled[Channels];
+  int stop_after_sample = -1;  // channel stopped between the epoch sample and its latch
   int unsigned invalid_permille = 0;
-  bit          strobes_on = 1'b1;
+  bit strobes_on = 1'b1;
 
   // PACKING FROM THE SPECIFICATION
   function automatic logic [511:0] pack_epoch(epoch_c e);
@@ -154,8 +160,12 @@ module tb_epoch_unit;
       if (e.got[c] && e.entry[c].kind == LatchPresent) begin
         present++;
         if (!e.entry[c].flags.valid) invalid++;
-        damage |= {e.entry[c].flags.blanked, e.entry[c].flags.overrun, e.entry[c].flags.overflow,
-                   e.entry[c].flags.gap};
+        damage |= {
+          e.entry[c].flags.blanked,
+          e.entry[c].flags.overrun,
+          e.entry[c].flags.overflow,
+          e.entry[c].flags.gap
+        };
       end
     end
     r[7:0] = 8'h02;
@@ -224,8 +234,8 @@ module tb_epoch_unit;
     epoch_latch_t l = '0;
     int band = c / PerBand;
     l.channel = channel_t'(c);
-    l.epoch = e.number;
-    l.index = e.index[band];
+    l.epoch   = e.number;
+    l.index   = e.index[band];
     if (!enabled[c]) begin
       l.kind = latch_kind_e'(1 + pick(3));
     end else if (c == stop_after_sample) begin
@@ -247,7 +257,7 @@ module tb_epoch_unit;
         l.flags.gap = !l.flags.overflow || pick(2) == 0;
       end
       l.flags.overrun = pick(200) == 0;
-      l.flags.valid = !(l.flags.gap || l.flags.overflow || l.flags.overrun);
+      l.flags.valid   = !(l.flags.gap || l.flags.overflow || l.flags.overrun);
     end
     return l;
   endfunction
@@ -288,9 +298,9 @@ module tb_epoch_unit;
     end
     if (strobes_on && pick(6) != 0) begin
       epoch_skew_t v = '0;
-      v.valid = 1'b1;
+      v.valid  = 1'b1;
       v.number = e.number;
-      v.skew = {next_random(), next_random()};
+      v.skew   = {next_random(), next_random()};
       skew_queue.push_back('{at_cycle: cycle + 10 + longint'(pick(10)), value: v});
     end
     repeat (hold) @(negedge clk);
@@ -299,7 +309,7 @@ module tb_epoch_unit;
 
   function automatic epoch_c new_epoch(int unsigned number, longint unsigned index0, int offset);
     epoch_c e = new();
-    e.number = number;
+    e.number   = number;
     e.index[0] = index0;
     e.index[1] = index0 + longint'(offset);
     epochs.push_back(e);
@@ -347,6 +357,45 @@ module tb_epoch_unit;
     return null;
   endfunction
 
+  // The same set from the C model of the record formats.
+  function automatic void compare_model(epoch_c e);
+    chandle h = nen_model_epoch_new(int'(e.number), longint'(e.index[0]), longint'(e.index[1]));
+    nen_model_epoch_absence(h, int'(e.lost_at[0] >= 0), int'(e.lost_at[1] >= 0),
+                            int'(e.cut_at >= 0));
+    for (int b = 0; b < 2; b++) begin
+      nen_model_epoch_time(h, b, int'(e.measured[b]), int'(e.damaged[b]), longint'(e.at[b][95:32]),
+                           int'(e.at[b][31:0]));
+    end
+    nen_model_epoch_skew(h, int'(e.skew_known), longint'(e.skew));
+    for (int c = 0; c < Channels; c++) begin
+      epoch_latch_t l = e.entry[c];
+      if (!e.got[c]) continue;
+      nen_model_epoch_entry(h, c, int'(l.kind), int'(e.lock[c]), int'(l.generation), int'(l.mode), {
+                            16'(l.flags.band_gen),
+                            3'b0,
+                            l.flags.blanked,
+                            l.flags.overrun,
+                            l.flags.overflow,
+                            l.flags.gap,
+                            l.flags.valid
+                            }, longint'(l.code_frac), int'(l.code_chip), int'(l.code_epoch),
+                            int'(l.carr_phase), int'(l.carr_whole), int'(l.dump_count));
+    end
+    for (int k = 0; k < SetRecords; k++) begin
+      logic [511:0] want;
+      for (int w = 0; w < 8; w++) want[64*w+:64] = 64'(nen_model_epoch_word(h, k, w));
+      check(set_records[k] == want, $sformatf(
+            "epoch %0d record %0d against the C model:\n  got  %h\n  want %h",
+            e.number,
+            k,
+            set_records[k],
+            want
+            ));
+    end
+    nen_model_epoch_free(h);
+    model_sets++;
+  endfunction
+
   function automatic void compare_set();
     epoch_c e;
     int head = -1;
@@ -358,12 +407,19 @@ module tb_epoch_unit;
     end
     check(head >= 0, "record set with no epoch expected");
     e = busy[head];
-    check(set_records[0] == pack_epoch(e),
-          $sformatf("epoch %0d record:\n  got  %h\n  want %h", e.number, set_records[0], pack_epoch(e)));
+    compare_model(e);
+    check(set_records[0] == pack_epoch(e), $sformatf(
+          "epoch %0d record:\n  got  %h\n  want %h", e.number, set_records[0], pack_epoch(e)));
     for (int c = 0; c < Channels; c++) begin
-      check(set_records[c+1] == pack_latch(e, c),
-            $sformatf("epoch %0d channel %0d record:\n  got  %h\n  want %h", e.number, c, set_records[c+1],
-                      pack_latch(e, c)));
+      check(set_records[c+1] == pack_latch(e, c), $sformatf(
+            "epoch %0d channel %0d record:\n  got  %h\n  want %h",
+            e.number,
+            c,
+            set_records[c+1],
+            pack_latch(
+                e, c
+            )
+            ));
       if (!e.got[c]) begin
         if (e.lost_at[c/PerBand] >= 0) lost_entries++;
         else cut_entries++;
@@ -373,6 +429,7 @@ module tb_epoch_unit;
     end
     busy.delete(head);
     sets_seen++;
+    sets_total++;
   endfunction
 
   always @(posedge clk) begin
@@ -380,15 +437,18 @@ module tb_epoch_unit;
       if (cycle > 0) check(latch_ready == '0 && !rec_valid, "port open in reset");
     end else begin
       // locks sampled in the cycle after an entry is taken
-      foreach (lock_probes[k]) lock_probes[k].e.lock[lock_probes[k].channel] = locked[lock_probes[k].channel];
+      foreach (lock_probes[k])
+      lock_probes[k].e.lock[lock_probes[k].channel] = locked[lock_probes[k].channel];
       lock_probes.delete();
 
       // a new epoch takes a free buffer, or is dropped
       fresh = null;
       if (epoch.valid && !sched_seen) begin
         automatic epoch_c e = null;
-        foreach (epochs[k]) if (epochs[k].number == epoch.number && !epochs[k].allocated &&
-                                epochs[k].index[0] == epoch.band0_index) e = epochs[k];
+        foreach (epochs[k])
+        if (epochs[k].number == epoch.number && !epochs[k].allocated &&
+                                epochs[k].index[0] == epoch.band0_index)
+          e = epochs[k];
         check(e != null, "unknown epoch presented");
         if (busy.size() < 2) begin
           e.allocated = 1'b1;
@@ -402,6 +462,16 @@ module tb_epoch_unit;
         end
       end
       sched_seen = epoch.valid;
+
+      // no other epoch may hold a buffer while the offer hold is clear
+      if (epoch.valid && !offer_hold) begin
+        foreach (busy[k]) begin
+          if (busy[k].ring_drop || (busy[k].number == epoch.number && busy[k].index[0] == epoch.band0_index))
+            continue;
+          check(1'b0, $sformatf("offer hold clear while epoch %0d holds a buffer", busy[k].number));
+        end
+        hold_checks++;
+      end
 
       // band losses and schedule commits
       for (int b = 0; b < 2; b++) begin
@@ -427,11 +497,13 @@ module tb_epoch_unit;
           automatic epoch_c e = p.owner;
           automatic int c = int'(p.latch.channel);
           automatic int band = c / PerBand;
-          automatic bit keep = e.allocated && !e.got[c] && !(e.lost_at[band] >= 0 && e.lost_at[band] <= cycle) &&
+          automatic
+          bit
+          keep = e.allocated && !e.got[c] && !(e.lost_at[band] >= 0 && e.lost_at[band] <= cycle) &&
               !(e.cut_at >= 0 && e.cut_at <= cycle);
           check(p.latch == latch[l], "lane model out of step");
           if (keep && find_open(e.number) == e) begin
-            e.got[c] = 1'b1;
+            e.got[c]   = 1'b1;
             e.entry[c] = p.latch;
             lock_probes.push_back('{e: e, channel: c});
             entries_kept++;
@@ -486,7 +558,8 @@ module tb_epoch_unit;
     while (busy_lanes || busy.size() > 0) begin
       @(posedge clk);
       busy_lanes = 1'b0;
-      for (int l = 0; l < Lanes; l++) if (lane_queue[l].size() > 0 || offering[l]) busy_lanes = 1'b1;
+      for (int l = 0; l < Lanes; l++)
+      if (lane_queue[l].size() > 0 || offering[l]) busy_lanes = 1'b1;
       for (int b = 0; b < 2; b++) if (entry_queue[b].size() > 0) busy_lanes = 1'b1;
       if (skew_queue.size() > 0) busy_lanes = 1'b1;
       check(++waited < 200000, $sformatf("gatherer did not drain, %0d epochs held", busy.size()));
@@ -496,14 +569,14 @@ module tb_epoch_unit;
 
   task automatic check_status(string where);
     wait_cycles(2);
-    check(status.completed == sets_seen, $sformatf("%s: %0d sets completed, %0d seen", where, status.completed,
-                                                   sets_seen));
-    check(status.dropped == expected_drops, $sformatf("%s: %0d dropped, %0d expected", where, status.dropped,
-                                                      expected_drops));
-    check(drop_strobes == expected_drops, $sformatf("%s: %0d drop strobes, %0d drops", where, drop_strobes,
-                                                    expected_drops));
-    check(status.band_absent == {band_absent[1], band_absent[0]}, $sformatf("%s: band absent %b", where,
-                                                                           status.band_absent));
+    check(status.completed == sets_seen, $sformatf(
+          "%s: %0d sets completed, %0d seen", where, status.completed, sets_seen));
+    check(status.dropped == expected_drops, $sformatf(
+          "%s: %0d dropped, %0d expected", where, status.dropped, expected_drops));
+    check(drop_strobes == expected_drops, $sformatf(
+          "%s: %0d drop strobes, %0d drops", where, drop_strobes, expected_drops));
+    check(status.band_absent == {band_absent[1], band_absent[0]}, $sformatf(
+          "%s: band absent %b", where, status.band_absent));
   endtask
 
   function automatic void enable_all();
@@ -646,6 +719,92 @@ module tb_epoch_unit;
     number = 0;
   endtask
 
+  // The schedule runs ahead of the samples, as it does before a band has started. It presents the next epoch
+  // two cycles after every lane model has taken the current one, and each lane model queues up to three epochs,
+  // as a lane and its crossing slice do. A lane sends the entries of its oldest epoch once that epoch's samples
+  // arrive, the first of them long after the first epochs were presented. Without the offer hold the lanes take
+  // three epochs at once and the gatherer drops those that find both buffers busy. With the offer hold the lanes
+  // are offered an epoch only while the other buffer is free, and none is dropped.
+  localparam int unsigned AheadLanes = 3;
+  localparam int unsigned AheadEpochs = 7;
+
+  task automatic scenario_run_ahead(bit hold);
+    epoch_c held[Lanes][$];
+    longint due[Lanes][$];
+    bit taken[Lanes];
+    epoch_c e = null;
+    int presented = 0;
+    int most_held = 0;
+    int unsigned drops_before = expected_drops;
+    int unsigned sets_before = sets_seen;
+    longint first_sample = cycle + 1500;
+    bit active = 1'b1;
+    strobes_on = 1'b0;
+    enable_all();
+    while (active) begin
+      @(negedge clk);
+      // schedule
+      if (e == null) begin
+        if (presented < AheadEpochs) begin
+          e = new_epoch(number++, next_index, offset);
+          next_index += 48000;
+          epoch.valid = 1'b1;
+          epoch.number = e.number;
+          epoch.band0_index = e.index[0];
+          epoch.band1_index = e.index[1];
+          taken = '{default: 1'b0};
+        end
+      end else if (taken.and() == 1'b1) begin
+        epoch.valid = 1'b0;
+        presented++;
+        e = null;
+      end
+      if (e != null && epoch.valid && (!hold || !offer_hold)) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (!taken[l] && held[l].size() < AheadLanes) begin
+            taken[l] = 1'b1;
+            held[l].push_back(e);
+            due[l].push_back(first_sample + 400 * longint'(presented));
+          end
+        end
+      end
+      // lanes: the entries of the oldest epoch once its samples have come, then the next epoch
+      active = (presented < AheadEpochs);
+      for (int l = 0; l < Lanes; l++) begin
+        if (held[l].size() > most_held) most_held = held[l].size();
+        if (held[l].size() > 0) active = 1'b1;
+        if (held[l].size() > 0 && due[l][0] >= 0 && due[l][0] <= cycle) begin
+          longint at = cycle + 1;
+          for (int k = 0; k < PerLane; k++) begin
+            lane_queue[l].push_back('{owner: held[l][0],
+                                    latch: make_entry(held[l][0], l * PerLane + k), not_before: at
+                                    });
+            at += longint'(pick(gap_max));
+          end
+          due[l][0] = -1;
+        end
+        if (held[l].size() > 0 && due[l][0] < 0 && lane_queue[l].size() == 0 && !offering[l]) begin
+          void'(held[l].pop_front());
+          void'(due[l].pop_front());
+        end
+      end
+    end
+    drain();
+    $display("schedule ahead, offer hold %0d: lanes queued up to %0d epochs, %0d of %0d dropped",
+             hold, most_held, expected_drops - drops_before, AheadEpochs);
+    check_status(hold ? "schedule ahead, offers held" : "schedule ahead, no offer hold");
+    if (hold) begin
+      check(expected_drops == drops_before, "an epoch dropped with the offer hold");
+      check(sets_seen == sets_before + AheadEpochs, $sformatf(
+            "%0d of %0d epochs written with the offer hold", sets_seen - sets_before, AheadEpochs));
+    end else begin
+      check(most_held == AheadLanes, $sformatf("lanes queued at most %0d epochs", most_held));
+      check(expected_drops >= drops_before + 2, $sformatf(
+            "%0d epochs dropped without the offer hold", expected_drops - drops_before));
+    end
+    strobes_on = 1'b1;
+  endtask
+
   // Reset in mid-traffic, then an entry and a new epoch offered in the first cycle after it.
   task automatic scenario_reset();
     epoch_c e;
@@ -693,7 +852,8 @@ module tb_epoch_unit;
     epoch.valid = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < PerLane; k++) begin
-        lane_queue[l].push_back('{owner: e, latch: make_entry(e, l * PerLane + k), not_before: cycle + 2});
+        lane_queue[l].push_back('{owner: e, latch: make_entry(e, l * PerLane + k),
+                                not_before: cycle + 2});
       end
     end
     drain();
@@ -711,11 +871,18 @@ module tb_epoch_unit;
     scenario_ring_full();
     scenario_band_reset();
     scenario_cut();
+    scenario_run_ahead(1'b0);
+    scenario_run_ahead(1'b1);
     scenario_reset();
     scenario_full_set();
-    $display("sets %0d, entries kept %0d, discarded %0d, band-lost %0d, cut %0d, invalid %0d, checks %0d",
-             sets_seen, entries_kept, entries_discarded, lost_entries, cut_entries, invalid_entries, checks);
+    $display(
+        "sets %0d, entries kept %0d, discarded %0d, band-lost %0d, cut %0d, invalid %0d, checks %0d",
+        sets_seen, entries_kept, entries_discarded, lost_entries, cut_entries, invalid_entries,
+        checks);
+    $display("%0d sets checked against the C model, offer hold clear in %0d checked cycles",
+             model_sets, hold_checks);
     check(lost_entries > 0 && cut_entries > 0 && invalid_entries > 0, "a case was not reached");
+    check(model_sets == sets_total && hold_checks > 0, "a check was not reached");
     $display("PASS");
     $finish;
   end
