@@ -16,6 +16,13 @@ An epoch opens in the first cycle in which ``epoch_i.valid`` is set after a cycl
 lanes take an epoch only while it is presented and send their first entry a few cycles later, the buffer is always
 open before its first entry arrives.
 
+A lane and its crossing slice can queue up to three epochs, but the gatherer has two buffers. The gatherer therefore
+holds the presented epoch back from the lanes with ``offer_hold_o`` while the other buffer is busy, and ``nen_top``
+offers it to no lane while the hold is set. The next epoch is presented only after every lane has taken the current
+one, so it finds a free buffer. Only the first epoch after an epoch commit can still be dropped at opening, when the
+commit cut an epoch while the other buffer was busy. The hold is a register: ``offer_hold_o`` in cycle n + 1 is set
+when, in cycle n, a buffer was busy with an epoch other than the one that ``epoch_i`` presented in cycle n.
+
 Entries are taken one per cycle, round-robin among the lanes, so a lane with an entry waiting is passed over at most
 five times. A lane's latch FIFO of four entries holds its datapath while full, so the twelve entries of an epoch can
 hold a lane for at most about 72 cycles when all six lanes send at once, once per epoch of at least 1 ms. An entry is written into buffer p in the cycle after it is taken when all of these hold:
@@ -213,6 +220,10 @@ Ports
      - in
      - ``epoch_sched_t``
      - epoch presented to the lanes
+   * - ``offer_hold_o``
+     - out
+     - 1
+     - offer the presented epoch to no lane yet
    * - ``entry_i``, ``skew_i``
      - in
      - 2 x ``epoch_entry_t``, ``epoch_skew_t``
@@ -256,7 +267,9 @@ Verification
 ``epoch_unit`` drives the six latch ports from lane models that send the twelve entries of each lane in random order
 with random gaps, a time-base model that sends entry and skew strobes (about one in six missing), random lock bits and
 random backpressure on the record port. The testbench packs every expected record from the tables above and compares
-all 512 bits of each record, and it checks the counters and the drop strobes. Its cases:
+all 512 bits of each record, and it compares each set again against the C model of the record formats. It checks
+the counters and the drop strobes, and in every cycle in which an epoch is presented with ``offer_hold_o`` clear it
+checks that no other epoch holds a buffer. Its cases:
 
 * every channel present, then 40 of 72 channels enabled with damaged latches and a channel stopped between its epoch
   sample and its latch;
@@ -265,8 +278,19 @@ all 512 bits of each record, and it checks the counters and the drop strobes. It
 * band 1, then band 0, reset with an epoch open at band-0 indices near 4.8 billion, the following epochs with the
   band absent, and the commit that brings it back;
 * a schedule commit 40 cycles into a presented epoch;
+* a schedule that runs ahead of the samples, as before a band has started, with lane models that queue up to three
+  epochs as a lane and its crossing slice do: seven epochs ignoring ``offer_hold_o`` (the lanes queue three and the
+  gatherer must drop some, as it did at the top level), then seven honouring it (none dropped, all seven written);
 * a reset in mid-traffic with an entry offered through it and an epoch presented in the first cycle after it.
 
-In its last run the test passed with 2,359 entries written and 378 dropped, and its record sets held 195 band-lost,
-38 cut and 173 invalid entries (counted after the reset). With the room limit raised by one record, the same test
-fails at the ring with exactly 121 free records.
+In its last run the test passed with 45 record sets compared against both references, 3,151 entries written and 594
+dropped, and 195 band-lost, 38 cut and 300 invalid entries. Without the hold the run-ahead case dropped three of its
+seven epochs, and with it none. With ``offer_hold_o`` tied low the test fails at the first presented epoch that finds
+the other buffer busy. With the room limit raised by one record, the test fails at the ring with exactly 121 free
+records.
+
+``top_epoch`` runs the gatherer in the whole design against the C epoch and lane models, with the schedule committed
+before the bands start. In its last run all ten record sets reached the measurement ring and none was dropped.
+Every record was bit-exact except one bit of epoch 3, whose band-1 epoch sample the front end delivered as an
+overflow fill, because after the test's overflow burst the front end kept dropping about two of every three band-1
+samples until the band reset. The test fails on that and is listed as a known failure.

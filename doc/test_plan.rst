@@ -80,9 +80,10 @@ Unit tests
      - Every step setting against full-scale and weak CW tones and noise alone at two pole shifts, bit-exact against
        the C model, convergence within the front-end chapter's bound and no divergence.
    * - ``epoch_unit``
-     - Epoch gatherer with lane models: every bit of every record against a packing written from the epoch chapter,
-       40 of 72 channels enabled (R9), both buffers busy, a full ring, band resets near index 4.8 billion with an
-       epoch open (P3), a schedule cut, reset with an access in the first cycle after it.
+     - Epoch gatherer with lane models: every bit of every record against a packing written from the epoch chapter
+       and against the C epoch model, 40 of 72 channels enabled (R9), both buffers busy, a full ring, band resets near
+       index 4.8 billion with an epoch open (P3), a schedule cut, a schedule running ahead of lanes that queue three
+       epochs with and without the offer hold (A1), reset with an access in the first cycle after it.
    * - ``time_entry``
      - Entry time of each band's epoch sample and the band skew, cycle by cycle against a reference.
    * - ``lock_unit``
@@ -125,9 +126,13 @@ Unit tests
    * - ``top_lock``
      - Lock state, C/N0 and loss of lock at the top level through the tracking registers.
    * - ``top_epoch``
-     - Epoch record sets in the measurement ring against the epoch model: all 72 channels and a partial set, a code
-       wrap, dump and epoch on one sample, a front-end overflow during an epoch, a band reset with an epoch open, a
-       scalar to vector switch through the registers. Listed as a known failure.
+     - Every record of every epoch set in the measurement ring bit-exact against the C epoch and lane models, with the
+       schedule committed before the bands start: epochs 0 and 1 with all 72 channels latched and epochs 2 and 3 with
+       40, a code wrap, dump and epoch on one sample (channels 1, 14 and 37, epoch 1), a band-1 overflow burst in the
+       integrations of epoch 3 (latches invalid, phases exact, fills only inside the burst), a band-1 reset with
+       epoch 4 open (band 1 lost in epochs 4 to 7 while band 0 completes, back after the next commit), a schedule cut,
+       and a scalar to vector switch of channel 13 through the command registers between epochs 2 and 3. Listed as a
+       known failure, on the front end's recovery from the overflow.
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency

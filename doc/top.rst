@@ -55,6 +55,14 @@ samples and the gatherer would hand epochs to the ring long before their sample.
 at least one block before they can process its sample, because a block is processed only after it is published. A
 band that has delivered no sample since the core reset is not held back.
 
+Finally, no lane is offered an epoch while ``nen_epoch`` holds it back (``offer_hold_o``), which it does until the
+buffer of the previous epoch has been written out and freed. A lane and its crossing slice can queue three epochs and
+the gatherer takes a buffer for each epoch when ``nen_time`` presents it, so without the hold a schedule running ahead
+of the samples would present epochs that find both buffers busy, and the gatherer would drop them. This happened when
+the schedule was committed before the bands started, because a band that has not started is not held back: epochs 0
+to 2 went to the lane and its slice at once, and epochs 2 and 3 were dropped. With the hold every lane and its slice
+hold at most one epoch, the one presented.
+
 The rule keeps the epochs of the other band moving after a band reset. Without it, a lane of the reset band whose
 channels software restarts before it commits a new epoch group can hold an old epoch for as long as its band needs to
 reach the old sample index again, since a restarted context waits for the pass that covers that sample, and the
@@ -62,11 +70,12 @@ schedule would stop for both bands. A lane whose slice already holds an epoch wh
 receives it. Its contexts are stopped by the time loss, so it accounts for them at once and drains within a few
 hundred cycles.
 
-So software may restart the channels of a reset band before or after it commits the new epoch group. The rule does
-not cover a restart commit that reaches a lane while that lane or its slice still holds an epoch from before the
-reset, which can only happen within those few hundred cycles after the time loss. The lane would then keep the old
-epoch after the commit, and no new epoch would complete until the lane reached the old sample. The top level cannot
-take back an epoch that a lane holds, so closing that case needs a change in the lane.
+So software may restart the channels of a reset band before or after it commits the new epoch group. The rules do
+not cover a restart commit that reaches a lane after the time loss and before the lane has accounted for an epoch
+from before the reset. Since the slice holds at most one epoch and an empty lane takes it in the next cycle, and the
+lane's context RAM arbiter serves the accounting ahead of a commit, that window is a few cycles long. The lane would
+then keep the old epoch after the commit, and no new epoch would complete until the lane reached the old sample. The
+top level cannot take back an epoch that a lane holds, so closing that case needs a change in the lane.
 
 Registered crossings
 ~~~~~~~~~~~~~~~~~~~~

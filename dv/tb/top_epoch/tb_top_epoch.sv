@@ -20,7 +20,7 @@ module tb_top_epoch;
   localparam longint EpochFirst = 24 * 512;
   localparam longint EpochPeriod = 16 * 512;
   localparam longint Band1Offset = 1000;
-  localparam int unsigned GroupEpochs = 9;  // epochs 0 to 8 of the first group, the last one cut
+  localparam int unsigned GroupEpochs = 8;  // epochs 0 to 7 of the first group, the last one cut
   localparam int unsigned WrapEpoch = 1;  // code wrap, dump and epoch on one sample
   localparam int unsigned StopAfter = 1;  // channels stopped between epochs 1 and 2
   localparam int unsigned OverflowEpoch = 3;  // band-1 overflow in the integrations of epoch 3
@@ -30,6 +30,7 @@ module tb_top_epoch;
   localparam longint OverflowIndex = EpochFirst + OverflowEpoch * EpochPeriod - 800;  // band 1
   localparam int unsigned OverflowEdges = 80;
   localparam longint ModelSkip = OverflowIndex + 40;  // the overflow fill the model is given
+  localparam longint FillSlack = 16;  // samples after the burst that may still find the FIFO full
   localparam longint Margin = 3;  // blocks between a host action and an epoch sample
 
   localparam string Band0Args = {
@@ -93,7 +94,7 @@ module tb_top_epoch;
   axi_rsp_t                      axi_rsp;
   logic                          pps;
   logic      [PpsErrorWidth-1:0] pps_error;
-  logic      [   IrqLines-1:0]   irq;
+  logic      [     IrqLines-1:0] irq;
 
   nen_axil_host #(
       .SEED(17)
@@ -154,7 +155,7 @@ module tb_top_epoch;
   // ARRIVAL OF EPOCH SAMPLES
   // ==========================================================================
   // Core cycle of the sample clock edge that captured each watched index, per band and band era.
-  int     era[Bands];
+  int     era    [Bands];
   longint arrival[longint];
 
   function automatic longint arrival_key(int b, int e, longint index);
@@ -173,6 +174,18 @@ module tb_top_epoch;
     end
   end
 
+  // Overflow fills and gaps that each band's front end hands to its ring, by band era. Time is never
+  // shifted, so fills may lie only where the test dropped samples.
+  longint fills[Bands][2][$];
+
+  for (genvar b = 0; b < Bands; b++) begin : g_fills
+    always @(posedge clk) begin
+      if (rst_n && u_dut.fe_valid[b] && (u_dut.fe_sample[b].overflow || u_dut.fe_sample[b].gap)) begin
+        fills[b][era[b]].push_back(longint'(u_dut.fe_sample[b].index));
+      end
+    end
+  end
+
   // time base value in 2^-32 sample at core cycle m, nominal rate and no steering
   function automatic logic [95:0] time_base(longint m);
     longint ticks = m - run_cycle - 4;
@@ -184,24 +197,24 @@ module tb_top_epoch;
   // TRACKS
   // ==========================================================================
   typedef struct {
-    int          channel;
-    int          band;
-    int          era;
-    chan_cfg_t   cfg;
-    loop_coef_t  coef;
-    int          generation;
-    longint      end_index;    // band index from which the track no longer latches
-    int          end_kind;     // entry once it has ended
-    longint      model_end;    // the model runs to here
-    longint      complete;     // dumps closing before here must be in host memory
-    bit          compare;      // dumps compared bit-exact
-    bit          has_command;
-    chandle      model;
-    dump_t       hw[$];
-    dump_t       want[$];
+    int           channel;
+    int           band;
+    int           era;
+    chan_cfg_t    cfg;
+    loop_coef_t   coef;
+    int           generation;
+    longint       end_index;      // band index from which the track no longer latches
+    int           end_kind;       // entry once it has ended
+    longint       model_end;      // the model runs to here
+    longint       complete;       // dumps closing before here must be in host memory
+    bit           compare;        // dumps compared bit-exact
+    bit           has_command;
+    chandle       model;
+    dump_t        hw[$];
+    dump_t        want[$];
     epoch_latch_t latch[$];
-    int          latch_mode[$];
-    int          latch_gen[$];
+    int           latch_mode[$];
+    int           latch_gen[$];
   } track_t;
 
   track_t tracks[$];
@@ -220,8 +233,9 @@ module tb_top_epoch;
     int     group;
     int     number;
     longint index[Bands];
-    int     state[Bands];  // 0 normal, 1 lost after the lanes took it, 2 lost, 3 cut
+    int     state[Bands];     // 0 normal, 1 band lost, 2 cut
     bit     cut;
+    int     present;          // channels with a latch
     int     band_era[Bands];
   } set_t;
 
@@ -243,17 +257,21 @@ module tb_top_epoch;
     while (fed[b] < upto) begin
       if (!(b == 1 && era[1] == 0 && fed[b] == ModelSkip)) begin
         byte unsigned s = rf_byte(b, fed[b]);
-        void'(nen_model_fe_entry(fe_model[b], fed[b], 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
+        void'(nen_model_fe_entry(
+            fe_model[b], fed[b], 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))
+        ));
       end
-      while (nen_model_fe_pop(fe_model[b], index, sample, flags) != 0) begin
+      while (nen_model_fe_pop(
+          fe_model[b], index, sample, flags
+      ) != 0) begin
         nen_model_ring_write(ring_model[b], index, sample);
         model_block_flags[b].gap |= flags[0];
         model_block_flags[b].overflow |= flags[1];
         model_block_flags[b].blanked |= flags[2];
         if (index % 512 == 511) begin
           nen_model_ring_flags(ring_model[b], index / 512, int'(model_block_flags[b].gap),
-                               int'(model_block_flags[b].overflow), 0, int'(model_block_flags[b].blanked),
-                               band_gen[b]);
+                               int'(model_block_flags[b].overflow), 0,
+                               int'(model_block_flags[b].blanked), band_gen[b]);
           model_block_flags[b] = '0;
         end
       end
@@ -274,12 +292,19 @@ module tb_top_epoch;
     forever begin
       r = nen_model_chan_run(tracks[k].model, era_ring[tracks[k].band][tracks[k].era], t);
       check(r >= 0, $sformatf("channel %0d: model run failed", tracks[k].channel));
-      while (model_dump_pop(tracks[k].model, d)) begin
+      while (model_dump_pop(
+          tracks[k].model, d
+      )) begin
         tracks[k].want.push_back(d);
         if (d.mode != ModeVector) begin
-          check(model_loop_dump(loop_model, d, u) == 1, $sformatf("channel %0d: no model update", d.channel));
-          void'(nen_model_chan_update(tracks[k].model, int'(u.generation), int'(u.carr_correction),
-                                      longint'(signed'(u.code_correction))));
+          check(model_loop_dump(loop_model, d, u) == 1, $sformatf(
+                "channel %0d: no model update", d.channel));
+          void'(nen_model_chan_update(
+              tracks[k].model,
+              int'(u.generation),
+              int'(u.carr_correction),
+              longint'(signed'(u.code_correction))
+          ));
         end
       end
       while (model_latch_pop(tracks[k].model, l)) tracks[k].latch.push_back(l);
@@ -306,7 +331,8 @@ module tb_top_epoch;
     foreach (sets[s]) begin
       longint index = sets[s].index[tracks[k].band];
       if (sets[s].band_era[tracks[k].band] != tracks[k].era) continue;
-      if (index < longint'(tracks[k].cfg.start_block) * 512 || index >= tracks[k].model_end) continue;
+      if (index < longint'(tracks[k].cfg.start_block) * 512 || index >= tracks[k].model_end)
+        continue;
       check(nen_model_chan_epoch(h, index, sets[s].number) == 0, "model epoch");
       targets.push_back(index);
     end
@@ -316,8 +342,11 @@ module tb_top_epoch;
       tracks[k].latch_mode.push_back(int'(nen_model_state_field(h, StateMode)));
       tracks[k].latch_gen.push_back(int'(nen_model_state_field(h, StateGeneration)));
       check(tracks[k].latch.size() == j + 1, $sformatf(
-            "channel %0d: model gave %0d latches by epoch sample %0d", tracks[k].channel,
-            tracks[k].latch.size(), targets[j]));
+            "channel %0d: model gave %0d latches by epoch sample %0d",
+            tracks[k].channel,
+            tracks[k].latch.size(),
+            targets[j]
+            ));
     end
     run_to(k, tracks[k].model_end);
   endfunction
@@ -358,11 +387,19 @@ module tb_top_epoch;
     foreach (tracks[k].latch[j]) begin
       if (longint'(tracks[k].latch[j].index) == index) begin
         l = tracks[k].latch[j];
-        flags = {l.flags.band_gen, 3'b0, l.flags.blanked, l.flags.overrun, l.flags.overflow, l.flags.gap,
-                 l.flags.valid};
-        nen_model_epoch_entry(h, channel, EntryPresent, 0, tracks[k].latch_gen[j], tracks[k].latch_mode[j],
-                              flags, longint'(l.code_frac), int'(l.code_chip), int'(l.code_epoch),
-                              int'(l.carr_phase), int'(l.carr_whole), int'(l.dump_count));
+        flags = {
+          l.flags.band_gen,
+          3'b0,
+          l.flags.blanked,
+          l.flags.overrun,
+          l.flags.overflow,
+          l.flags.gap,
+          l.flags.valid
+        };
+        nen_model_epoch_entry(h, channel, EntryPresent, 0, tracks[k].latch_gen[j],
+                              tracks[k].latch_mode[j], flags, longint'(l.code_frac),
+                              int'(l.code_chip), int'(l.code_epoch), int'(l.carr_phase),
+                              int'(l.carr_whole), int'(l.dump_count));
         found = 1'b1;
       end
     end
@@ -376,9 +413,17 @@ module tb_top_epoch;
   int unsigned present_latches;
   int unsigned invalid_latches;
   int unsigned absent_count[6];
+  int unsigned record_errors;
+  int unsigned stray_fills;
+  int unsigned burst_fills;
+  longint first_stray;
+  longint last_stray;
 
   function automatic logic [127:0] model_beat(chandle h, int record, int beat);
-    return {64'(nen_model_epoch_word(h, record, 2 * beat + 1)), 64'(nen_model_epoch_word(h, record, 2 * beat))};
+    return {
+      64'(nen_model_epoch_word(h, record, 2 * beat + 1)),
+      64'(nen_model_epoch_word(h, record, 2 * beat))
+    };
   endfunction
 
   // An entry time must lie between the capture edge of its sample and a bound on the crossing and
@@ -389,18 +434,18 @@ module tb_top_epoch;
     longint offset = 0;
     foreach (sets[s]) begin
       chandle h = nen_model_epoch_new(sets[s].number, sets[s].index[0], sets[s].index[1]);
+      int present = 0;
+      int unsigned errors_before = record_errors;
       bit measured[Bands];
       logic [95:0] at[Bands];
       record_t r;
-      nen_model_epoch_absence(h, int'(sets[s].state[0] != 0 && sets[s].state[0] != 3),
-                              int'(sets[s].state[1] != 0 && sets[s].state[1] != 3), int'(sets[s].cut));
+      nen_model_epoch_absence(h, int'(sets[s].state[0] == 1), int'(sets[s].state[1] == 1),
+                              int'(sets[s].cut));
       for (int c = 0; c < Channels; c++) begin
         int b = (c >= 36) ? 1 : 0;
         int e = sets[s].band_era[b];
         longint index = sets[s].index[b];
         if (sets[s].state[b] == 0) add_entry(h, c, e, index);
-        else if (sets[s].state[b] == 1 && entry_kind(c, e, index) == EntryDisabled)
-          nen_model_epoch_entry(h, c, EntryDisabled, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
       end
 
       // the band's sample reached the core after the epoch opened and before a later commit
@@ -412,7 +457,8 @@ module tb_top_epoch;
       end
       nen_model_epoch_skew(h, int'(measured[0] && measured[1]), 0);
 
-      check(offset + 64 * 73 <= wr_ptr, $sformatf("epoch ring holds %0d bytes, set %0d missing", wr_ptr, s));
+      check(offset + 64 * 73 <= wr_ptr, $sformatf(
+            "epoch ring holds %0d bytes, set %0d missing", wr_ptr, s));
       for (int k = 0; k < 73; k++) begin
         for (int beat = 0; beat < RecordBeats; beat++) begin
           r[beat] = u_mem.read_beat(EpochRingBase + offset + 16 * beat);
@@ -425,11 +471,28 @@ module tb_top_epoch;
           if (beat == 0) mask[31:16] = '0;
           if (k == 0 && beat == 1) mask[127:64] = '0;
           if (k == 0 && beat >= 2) mask[95:0] = '0;
-          check((r[beat] & mask) == (want & mask), $sformatf(
-                "group %0d epoch %0d record %0d beat %0d: %h, model %h (differs in %h)", sets[s].group,
-                sets[s].number, k, beat, r[beat], want, (r[beat] ^ want) & mask));
+          // every record is compared before the test stops, so one run shows all differences
+          if ((r[beat] & mask) != (want & mask)) begin
+            if (record_errors < 40)
+              $display(
+                  "group %0d epoch %0d record %0d beat %0d: %h, model %h (differs in %h)",
+                  sets[s].group,
+                  sets[s].number,
+                  k,
+                  beat,
+                  r[beat],
+                  want,
+                  (r[beat] ^ want) & mask
+              );
+            record_errors++;
+          end
+          checks++;
         end
         if (k == 0) begin
+          if (sets[s].group == 0 && sets[s].number == OverflowEpoch) begin
+            check(r[0][34] && !r[0][32], $sformatf(
+                  "epoch %0d record %h: no overflow from the band-1 burst", OverflowEpoch, r[0]));
+          end
           at[0] = r[2][95:0];
           at[1] = r[3][95:0];
           for (int b = 0; b < Bands; b++) begin
@@ -437,18 +500,30 @@ module tb_top_epoch;
               longint m = arrival[arrival_key(b, sets[s].band_era[b], sets[s].index[b])];
               check(at[b] >= time_base(m - 2) && at[b] <= time_base(m + EntryLatencyMax), $sformatf(
                     "group %0d epoch %0d band %0d: entry time %h, sample captured at time %h",
-                    sets[s].group, sets[s].number, b, at[b], time_base(m)));
+                    sets[s].group,
+                    sets[s].number,
+                    b,
+                    at[b],
+                    time_base(
+                        m
+                    )
+                    ));
             end
           end
           if (measured[0] && measured[1]) begin
             check(r[1][127:64] == 64'(at[1] - at[0]), $sformatf(
-                  "group %0d epoch %0d: skew %h, entry times differ by %h", sets[s].group, sets[s].number,
-                  r[1][127:64], 64'(at[1] - at[0])));
+                  "group %0d epoch %0d: skew %h, entry times differ by %h",
+                  sets[s].group,
+                  sets[s].number,
+                  r[1][127:64],
+                  64'(at[1] - at[0])
+                  ));
           end
         end else begin
           int kind = nen_model_epoch_final_kind(h, k - 1);
           absent_count[kind]++;
           if (kind == EntryPresent) begin
+            present++;
             present_latches++;
             if (!r[0][32]) invalid_latches++;
           end
@@ -456,8 +531,17 @@ module tb_top_epoch;
         epoch_records++;
         offset += 64;
       end
-      $display("group %0d epoch %0d at %0d / %0d: 73 records bit-exact", sets[s].group, sets[s].number,
-               sets[s].index[0], sets[s].index[1]);
+      check(present == sets[s].present, $sformatf(
+            "group %0d epoch %0d: %0d channels latched, the case needs %0d",
+            sets[s].group,
+            sets[s].number,
+            present,
+            sets[s].present
+            ));
+      $display(
+          "group %0d epoch %0d at %0d / %0d: %s", sets[s].group, sets[s].number, sets[s].index[0],
+          sets[s].index[1],
+          (record_errors == errors_before) ? "73 records bit-exact" : "differs from the model");
       nen_model_epoch_free(h);
     end
     check(offset == wr_ptr, $sformatf("epoch ring holds %0d bytes, expected %0d", wr_ptr, offset));
@@ -478,8 +562,8 @@ module tb_top_epoch;
       if (beat0[7:0] == 8'h02) begin
         if (offset > 0) $display("    latch kinds %p", kinds);
         kinds = '{default: 0};
-        $display("  seq %0d epoch %0d at %0d: flags %b, present %0d, invalid %0d", beat0[31:16], beat2[127:96],
-                 beat0[127:64], beat0[55:48], beat3[103:96], beat3[111:104]);
+        $display("  seq %0d epoch %0d at %0d: flags %b, present %0d, invalid %0d", beat0[31:16],
+                 beat2[127:96], beat0[127:64], beat0[55:48], beat3[103:96], beat3[111:104]);
       end else if (beat0[7:0] == 8'h03) begin
         kinds[beat0[50:48]]++;
       end else begin
@@ -511,13 +595,18 @@ module tb_top_epoch;
       bit [15:0] seq;
       dump_t d;
       int k;
-      for (int beat = 0; beat < RecordBeats; beat++) r[beat] = u_mem.read_beat(DumpRingBase + offset + 16 * beat);
-      check(r[0][7:0] == 8'h01, $sformatf("dump ring record at %0d has type %h", offset, r[0][7:0]));
+      for (int beat = 0; beat < RecordBeats; beat++)
+      r[beat] = u_mem.read_beat(DumpRingBase + offset + 16 * beat);
+      check(r[0][7:0] == 8'h01, $sformatf("dump ring record at %0d has type %h", offset, r[0][7:0]
+            ));
       d = decode_dump(r, seq);
-      check(seq == 16'(dump_records), $sformatf("dump record %0d has sequence %0d", dump_records, seq));
+      check(seq == 16'(dump_records), $sformatf(
+            "dump record %0d has sequence %0d", dump_records, seq));
       k = -1;
-      foreach (tracks[j]) if (tracks[j].channel == int'(d.channel) && tracks[j].generation == int'(d.generation)) k = j;
-      check(k >= 0, $sformatf("dump of channel %0d generation %0d, never started", d.channel, d.generation));
+      foreach (tracks[j])
+      if (tracks[j].channel == int'(d.channel) && tracks[j].generation == int'(d.generation)) k = j;
+      check(k >= 0, $sformatf(
+            "dump of channel %0d generation %0d, never started", d.channel, d.generation));
       tracks[k].hw.push_back(d);
       dump_records++;
     end
@@ -525,17 +614,32 @@ module tb_top_epoch;
 
   function automatic void compare_dumps(int k);
     check(tracks[k].hw.size() <= tracks[k].want.size(), $sformatf(
-          "channel %0d: %0d dumps in host memory, model has %0d", tracks[k].channel, tracks[k].hw.size(),
-          tracks[k].want.size()));
+          "channel %0d: %0d dumps in host memory, model has %0d",
+          tracks[k].channel,
+          tracks[k].hw.size(),
+          tracks[k].want.size()
+          ));
     foreach (tracks[k].hw[j]) begin
       check(same_dump(tracks[k].hw[j], tracks[k].want[j]), $sformatf(
-            "channel %0d dump %0d:\n  got   %s\n  model %s", tracks[k].channel, j, dump_text(tracks[k].hw[j]),
-            dump_text(tracks[k].want[j])));
+            "channel %0d dump %0d:\n  got   %s\n  model %s",
+            tracks[k].channel,
+            j,
+            dump_text(
+                tracks[k].hw[j]
+            ),
+            dump_text(
+                tracks[k].want[j]
+            )
+            ));
     end
     foreach (tracks[k].want[j]) begin
       if (longint'(tracks[k].want[j].index) < tracks[k].complete)
-        check(j < tracks[k].hw.size(), $sformatf("channel %0d: model dump %0d at %0d missing", tracks[k].channel,
-                                                 j, tracks[k].want[j].index));
+        check(j < tracks[k].hw.size(), $sformatf(
+              "channel %0d: model dump %0d at %0d missing",
+              tracks[k].channel,
+              j,
+              tracks[k].want[j].index
+              ));
     end
   endfunction
 
@@ -547,16 +651,17 @@ module tb_top_epoch;
     chan_cfg_t cfg = '0;
     int prn_stages[6][2] = '{'{2, 6}, '{3, 7}, '{4, 8}, '{1, 9}, '{5, 6}, '{1, 8}};
     int pick = $urandom_range(0, 5);
-    cfg.code = (b == 0 || $urandom_range(0, 1) == 0) ? ca_code(prn_stages[pick][0], prn_stages[pick][1]) :
-        short_code();
+    cfg.code = (b == 0 || $urandom_range(0, 1) == 0) ?
+        ca_code(prn_stages[pick][0], prn_stages[pick][1]) : short_code();
     default_taps(cfg);
     cfg.mode = ModeVector;
-    cfg.int_periods = IntPeriodsWidth'((cfg.code.length == 127) ? $urandom_range(1, 4) : $urandom_range(1, 2));
+    cfg.int_periods =
+        IntPeriodsWidth'((cfg.code.length == 127) ? $urandom_range(1, 4) : $urandom_range(1, 2));
     cfg.first_dump_epoch = 32'($urandom_range(1, 2));
     cfg.carr_step = CarrPhaseWidth'($urandom_range(0, 900_000) - 450_000);
     cfg.carr_phase = $urandom();
     cfg.code_step = CodeFracWidth'(longint'((ChipRate / SampleRate) * 281474976710656.0) + longint'($urandom_range(
-                                   0, 1_000_000_000)) - 500_000_000);
+        0, 1_000_000_000)) - 500_000_000);
     cfg.code_chip = CodeChipWidth'($urandom_range(0, int'(cfg.code.length) - 1));
     cfg.code_frac = {16'($urandom()), 32'($urandom())};
     cfg.start_block = block_num_t'(start_block);
@@ -579,8 +684,12 @@ module tb_top_epoch;
     cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
     check(model_chan_start(probe, cfg) == 0, "probe start");
     check(nen_model_chan_epoch_sample(probe, int'(cfg.first_dump_epoch), 200_000) == t, $sformatf(
-          "code wrap of the probe at %0d, wanted %0d", nen_model_chan_epoch_sample(
-          probe, int'(cfg.first_dump_epoch), 200_000), t));
+          "code wrap of the probe at %0d, wanted %0d",
+          nen_model_chan_epoch_sample(
+              probe, int'(cfg.first_dump_epoch), 200_000
+          ),
+          t
+          ));
     return cfg;
   endfunction
 
@@ -622,9 +731,15 @@ module tb_top_epoch;
   task automatic check_window(int b, longint after_index, longint before_index, string what);
     longint block;
     published_block(b, block);
-    check(block * 512 >= after_index + Margin * 512 && (block + Margin + 1) * 512 <= before_index, $sformatf(
-          "%s: band %0d published block %0d, outside the window from %0d to %0d", what, b, block, after_index,
-          before_index));
+    check(block * 512 >= after_index + Margin * 512 && (block + Margin + 1) * 512 <= before_index,
+          $sformatf(
+          "%s: band %0d published block %0d, outside the window from %0d to %0d",
+          what,
+          b,
+          block,
+          after_index,
+          before_index
+          ));
   endtask
 
   task automatic epoch_commit(bit enable, longint first, longint offset);
@@ -654,7 +769,8 @@ module tb_top_epoch;
 
     #1ps rst_n = 1'b0;
     chips = "";
-    for (int j = 0; j < 127; j++) chips = {chips, (model_code_chip(short_code(), 1'b0, j) != 0) ? "1" : "0"};
+    for (int j = 0; j < 127; j++)
+    chips = {chips, (model_code_chip(short_code(), 1'b0, j) != 0) ? "1" : "0"};
     check(u_rf0.use_generator(Band0Args) == 0, "band 0 generator");
     check(u_rf1.use_generator({Band1Args, chips}) == 0, "band 1 generator");
 
@@ -678,15 +794,43 @@ module tb_top_epoch;
       automatic longint wrap = EpochFirst + WrapEpoch * EpochPeriod + ((b == 1) ? Band1Offset : 0);
       automatic real fs = SampleRate * (1.0 + ((b == 0) ? 100.0 : -100.0) * 1.0e-6);
       if (c == 0 || c == 13)
-        cfg = truth_cfg(u_rf0.generator, 0, 0, fs, 1500.0, 1575.42e6, ca_code(1, 9),
-                        (c == 0) ? ModeVector : ModeScalar, 1, StartBlock);
+        cfg = truth_cfg(
+            u_rf0.generator,
+            0,
+            0,
+            fs,
+            1500.0,
+            1575.42e6,
+            ca_code(
+                1, 9
+            ),
+            (c == 0) ? ModeVector : ModeScalar,
+            1,
+            StartBlock
+        );
       else if (c == 36)
-        cfg = truth_cfg(u_rf1.generator, 0, 0, fs, -900.0, 1176.45e6, short_code(), ModeVector, 2, StartBlock);
+        cfg = truth_cfg(
+            u_rf1.generator, 0, 0, fs, -900.0, 1176.45e6, short_code(), ModeVector, 2, StartBlock
+        );
       else if (c == 1 || c == 14)
-        cfg = wrap_at(truth_cfg(u_rf0.generator, 1, 0, fs, -2200.0, 1575.42e6, ca_code(5, 6),
-                                (c == 1) ? ModeVector : ModeScalar, 1, StartBlock), wrap);
-      else if (c == 37)
-        cfg = wrap_at(random_cfg(1, StartBlock), wrap);
+        cfg = wrap_at(
+            truth_cfg(
+                u_rf0.generator,
+                1,
+                0,
+                fs,
+                -2200.0,
+                1575.42e6,
+                ca_code(
+                    5, 6
+                ),
+                (c == 1) ? ModeVector : ModeScalar,
+                1,
+                StartBlock
+            ),
+            wrap
+        );
+      else if (c == 37) cfg = wrap_at(random_cfg(1, StartBlock), wrap);
       else cfg = random_cfg(b, StartBlock);
       add_track(c, cfg, b == 0, 0);
     end
@@ -719,8 +863,9 @@ module tb_top_epoch;
         s.index[b] = epoch_index(0, n, b);
         s.band_era[b] = 0;
       end
-      s.state[0] = s.cut ? 3 : 0;
-      s.state[1] = (n <= ResetAfter) ? 0 : (n == ResetAfter + 1) ? 1 : 2;
+      s.state[0] = s.cut ? 2 : 0;
+      s.state[1] = (n <= ResetAfter) ? 0 : 1;
+      s.present  = s.cut ? 0 : (n <= StopAfter) ? 72 : (n <= ResetAfter) ? 40 : 20;
       sets.push_back(s);
     end
 
@@ -741,7 +886,7 @@ module tb_top_epoch;
     wait_index(1, epoch_index(0, StopAfter, 1) + (Margin + 2) * 512);
     wait_index(0, epoch_index(0, StopAfter, 0) + (Margin + 2) * 512);
     for (int b = 0; b < Bands; b++)
-      check_window(b, epoch_index(0, StopAfter, b), epoch_index(0, StopAfter + 1, b), "stops");
+    check_window(b, epoch_index(0, StopAfter, b), epoch_index(0, StopAfter + 1, b), "stops");
     published_block(0, block0);
     for (int c = 20; c < Channels; c++) begin
       if (c >= 36 && c < 56) continue;
@@ -783,12 +928,13 @@ module tb_top_epoch;
     rd(ring_reg(1, 32'h1C), data);
     rd(TrackBlock + RegTrackEpochDropped, drops);
     if (data != 0 || drops != 0) show_epoch_ring("before the band reset");
-    check(data == 0, $sformatf("epoch ring dropped %0d records by band-1 index %0d", data, u_rf1.index));
+    check(data == 0, $sformatf(
+          "epoch ring dropped %0d records by band-1 index %0d", data, u_rf1.index));
     check(drops == 0, $sformatf("%0d epochs dropped by band-1 index %0d", drops, u_rf1.index));
 
     // BAND RESET
-    // Band 1 resets while epoch 4 is open. Its entries of epoch 4 that the lanes sent at once
-    // (stopped channels) stay, the rest are band lost, and band 1 stays absent from then on.
+    // Band 1 resets while epoch 4 is open in the gatherer and not yet offered to the band's lanes,
+    // so every band-1 entry of epoch 4 is band lost, and band 1 stays absent from then on.
     wait_index(1, epoch_index(0, ResetAfter, 1) + (Margin + 2) * 512);
     check_window(1, epoch_index(0, ResetAfter, 1), epoch_index(0, ResetAfter + 1, 1), "band reset");
     reset_index = u_rf1.index;
@@ -797,7 +943,7 @@ module tb_top_epoch;
       k = last_track(c);
       if (tracks[k].end_index == NoEnd) begin
         tracks[k].end_index = reset_index;
-        tracks[k].end_kind = EntryStopped;
+        tracks[k].end_kind  = EntryStopped;
       end
       if (tracks[k].model_end > reset_index) tracks[k].model_end = reset_index;
     end
@@ -818,13 +964,30 @@ module tb_top_epoch;
     model_block_flags[1] = '0;
     fed[1] = first_index[1][1];
     rd(TrackBlock + RegTrackEpochBands, data);
-    check(data == 32'h2, $sformatf("epoch bands %h with band 1 reset, expected band 1 absent", data));
-    $display("[cycle %0d] band 1 reset at index %0d, restarted from %0d", cycle, reset_index, first_index[1][1]);
+    check(data == 32'h2, $sformatf("epoch bands %h with band 1 reset, expected band 1 absent", data
+          ));
+    $display("[cycle %0d] band 1 reset at index %0d, restarted from %0d", cycle, reset_index,
+             first_index[1][1]);
+
+    // Band-1 fills before the reset other than the first block's padding must lie in the burst. The
+    // FIFO holds eight entries, so none can come later than a FIFO's worth after the burst.
+    for (int j = 0; j < fills[1][0].size(); j++) begin
+      if (fills[1][0][j] < first_index[1][0] || fills[1][0][j] >= reset_index) continue;
+      if (fills[1][0][j] < OverflowIndex || fills[1][0][j] > OverflowIndex + OverflowEdges + FillSlack) begin
+        if (stray_fills == 0) first_stray = fills[1][0][j];
+        last_stray = fills[1][0][j];
+        stray_fills++;
+      end else burst_fills++;
+    end
+    $display("band 1: %0d fills in the burst, %0d outside it (from %0d to %0d)", burst_fills,
+             stray_fills, first_stray, last_stray);
 
     // SCHEDULE DISABLED, THEN A NEW GROUP
-    // A commit between the samples of epochs 6 and 7 cuts epoch 8, which nen_time presents then.
+    // A commit between the samples of epochs 6 and 7 cuts epoch 7, which nen_time presents then
+    // and which no lane has been offered yet.
     wait_index(0, epoch_index(0, DisableAfter, 0) + (Margin + 2) * 512);
-    check_window(0, epoch_index(0, DisableAfter, 0), epoch_index(0, DisableAfter + 1, 0), "schedule disable");
+    check_window(0, epoch_index(0, DisableAfter, 0), epoch_index(0, DisableAfter + 1, 0),
+                 "schedule disable");
     epoch_commit(1'b0, EpochFirst, Band1Offset);
     disable_cycle = cycle;
     rd(TrackBlock + RegTrackEpochBands, data);
@@ -837,7 +1000,7 @@ module tb_top_epoch;
     // Band 1 comes back on a new offset, with four of its channels started again.
     published_block(0, block0);
     published_block(1, block1);
-    group_first[1] = (block0 + 24) * 512;
+    group_first[1]  = (block0 + 24) * 512;
     group_offset[1] = (block1 - block0) * 512;
     for (int c = 36; c < 40; c++) begin
       add_track(c, random_cfg(1, block1 + 8), 1'b0, 1);
@@ -854,9 +1017,11 @@ module tb_top_epoch;
         s.band_era[b] = b;
         s.state[b] = 0;
       end
+      s.present = 24;
       sets.push_back(s);
     end
-    $display("[cycle %0d] second group from %0d, band-1 offset %0d", cycle, group_first[1], group_offset[1]);
+    $display("[cycle %0d] second group from %0d, band-1 offset %0d", cycle, group_first[1],
+             group_offset[1]);
 
     wait_index(0, epoch_index(1, 1, 0) + (Margin + 4) * 512);
     wait_index(1, epoch_index(1, 1, 1) + (Margin + 4) * 512);
@@ -908,22 +1073,36 @@ module tb_top_epoch;
     // the corner cases happened in the model as intended
     foreach (tracks[j]) begin
       if (tracks[j].channel inside {1, 14, 37} && tracks[j].era == 0) begin
-        check(tracks[j].latch.size() > WrapEpoch && tracks[j].latch[WrapEpoch].code_chip == 0 &&
+        check(
+            tracks[j].latch.size() > WrapEpoch && tracks[j].latch[WrapEpoch].code_chip == 0 &&
               tracks[j].latch[WrapEpoch].dump_count == 1 &&
-              tracks[j].latch[WrapEpoch].code_epoch == tracks[j].cfg.first_dump_epoch, $sformatf(
-              "channel %0d: no code wrap and dump at epoch %0d", tracks[j].channel, WrapEpoch));
+              tracks[j].latch[WrapEpoch].code_epoch == tracks[j].cfg.first_dump_epoch,
+            $sformatf(
+            "channel %0d: no code wrap and dump at epoch %0d", tracks[j].channel, WrapEpoch));
       end
       if (tracks[j].channel == 13) begin
-        check(tracks[j].latch_mode[2] == int'(ModeScalar) && tracks[j].latch_mode[3] == int'(ModeVector),
-              "channel 13: mode switch not between epochs 2 and 3");
+        check(
+            tracks[j].latch_mode[2] == int'(ModeScalar) && tracks[j].latch_mode[3] == int'(ModeVector),
+            "channel 13: mode switch not between epochs 2 and 3");
       end
     end
     check(invalid_latches > 0, "no latch was marked invalid by the overflow");
-    check(absent_count[EntryBandLost] > 0 && absent_count[EntryCut] > 0 && absent_count[EntryDisabled] > 0 &&
-          absent_count[EntryStopped] > 0, $sformatf("absent entries by kind %p", absent_count));
+    check(burst_fills > 0 && stray_fills == 0, $sformatf(
+          "band 1 had %0d overflow fills outside the burst from %0d to %0d, first at %0d, last at %0d",
+          stray_fills,
+          OverflowIndex,
+          OverflowIndex + OverflowEdges + FillSlack,
+          first_stray,
+          last_stray
+          ));
+    check(record_errors == 0, $sformatf("%0d record beats differ from the model", record_errors));
+    check(
+        absent_count[EntryBandLost] > 0 && absent_count[EntryCut] > 0 && absent_count[EntryDisabled] > 0 &&
+          absent_count[EntryStopped] > 0,
+        $sformatf("absent entries by kind %p", absent_count));
 
-    $display("%0d epoch records (%0d present latches, %0d invalid; absent %p), %0d dump records", epoch_records,
-             present_latches, invalid_latches, absent_count, dump_records);
+    $display("%0d epoch records (%0d present latches, %0d invalid; absent %p), %0d dump records",
+             epoch_records, present_latches, invalid_latches, absent_count, dump_records);
     $display("%0d checks, %0d cycles", checks, cycle);
     check(checks > 0, "no checks ran");
     $display("PASS");
