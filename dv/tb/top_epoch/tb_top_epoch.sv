@@ -541,7 +541,7 @@ module tb_top_epoch;
       $display(
           "group %0d epoch %0d at %0d / %0d: %s", sets[s].group, sets[s].number, sets[s].index[0],
           sets[s].index[1],
-          (record_errors == errors_before) ? "73 records bit-exact" : "differs from the model");
+          (record_errors == errors_before) ? string'("73 records bit-exact") : string'("differs from the model"));
       nen_model_epoch_free(h);
     end
     check(offset == wr_ptr, $sformatf("epoch ring holds %0d bytes, expected %0d", wr_ptr, offset));
