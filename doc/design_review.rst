@@ -156,3 +156,19 @@ row whose test does not exist yet says so.
      - Register slices on every lane crossing. The grant arrives two cycles after the request, and the code chapter's
        fill bounds grow by at most 8 cycles.
      - ``common_slice``, ``common_slice_code``, ``top_smoke``, ``code_fill``, ``lane``.
+   * - A5
+     - high
+     - After a sample FIFO overflow the front-end sequencer waited for its whole pipeline to empty before each overflow
+       fill. A gap of two samples cost about 23 core cycles, in which three samples arrived, so the full FIFO
+       overflowed again at every entry and the band never recovered until its reset.
+     - Fills go through a delay line as long as the pipeline (19 cycles for every setting), so an entry with k missing
+       indices holds the sequencer for k + 5 cycles, less than the time of its k + 1 samples at the fastest legal
+       rate. Only a restart still drains the pipeline.
+     - ``fe_overflow`` (bursts at 3 to 8 times the rate and core stalls, every index once, fills exactly on the
+       refused indices, drops ending within the stated bound), ``top_epoch`` (band-1 burst).
+   * - A6
+     - low
+     - The main block's interrupt enable kept all 32 bits, and a ring size write was refused when bits above its
+       5-bit field were set, both against the register chapter.
+     - The enable keeps one bit per status bit, and the ring size range applies to bits 4:0 alone.
+     - ``regs_map`` (every register of the four headers through the top's slave).
