@@ -68,7 +68,7 @@ row whose test does not exist yet says so.
      - medium
      - With 40 of 72 channels enabled the epoch gatherer waited for 72 latches forever.
      - Every lane sends a latch or an absent entry for each of its contexts at every epoch.
-     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch), ``top_epoch`` (epochs 2 and 3 with 40 of 72 channels, every record bit-exact). ``top_epoch`` still fails, on the front end's recovery from an overflow burst (see the known issues), after every other check has passed.
+     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch), ``top_epoch`` (epochs 2 and 3 with 40 of 72 channels, every record bit-exact).
    * - R10
      - medium
      - A queued capture named a block that had left the ring and silently captured a later block under the old index.
@@ -113,7 +113,7 @@ row whose test does not exist yet says so.
        acquisition queue the same way.
      - A band reset completes open epochs with absent entries for that band and ends its captures with a status. The
        band is reported absent until software commits a new epoch offset.
-     - ``epoch_unit`` (band reset with an epoch open near index 4.8 billion, the band absent until a commit, the other band completing), ``acq_unit`` and ``acq_search`` (band reset during a waiting and a running capture), ``top_epoch`` (band-1 reset with epoch 4 open, band 1 lost in epochs 4 to 7 while band 0 completes, band 1 back after the commit of a new offset, every record bit-exact). ``top_epoch`` still fails (see R9).
+     - ``epoch_unit`` (band reset with an epoch open near index 4.8 billion, the band absent until a commit, the other band completing), ``acq_unit`` and ``acq_search`` (band reset during a waiting and a running capture), ``top_epoch`` (band-1 reset with epoch 4 open, band 1 lost in epochs 4 to 7 while band 0 completes, band 1 back after the commit of a new offset, every record bit-exact).
    * - P4
      - medium
      - A full command-status FIFO had no defined behaviour, so a rejection could lose its status or stall dispatch.
@@ -136,7 +136,7 @@ row whose test does not exist yet says so.
        queued three epochs and the gatherer dropped two. The gatherer now holds the presented epoch back from every
        lane while its other buffer is busy.
      - ``epoch_unit`` (schedule ahead of lanes that queue three epochs, with and without the hold), ``top_epoch``
-       (schedule committed before the bands start, no epoch dropped). ``top_epoch`` still fails (see R9).
+       (schedule committed before the bands start, no epoch dropped).
    * - A2
      - medium
      - A start commit landing between the scheduler's offer of a pass and the lane's acceptance gave a dispatch whose

@@ -290,7 +290,5 @@ the other buffer busy. With the room limit raised by one record, the test fails 
 records.
 
 ``top_epoch`` runs the gatherer in the whole design against the C epoch and lane models, with the schedule committed
-before the bands start. In its last run all ten record sets reached the measurement ring and none was dropped.
-Every record was bit-exact except one bit of epoch 3, whose band-1 epoch sample the front end delivered as an
-overflow fill, because after the test's overflow burst the front end kept dropping about two of every three band-1
-samples until the band reset. The test fails on that and is listed as a known failure.
+before the bands start. In its last run all ten record sets reached the measurement ring, none was dropped, and every
+record was bit-exact. The band-1 overflow fills stayed inside the test's burst.

@@ -140,8 +140,7 @@ Unit tests
        40, a code wrap, dump and epoch on one sample (channels 1, 14 and 37, epoch 1), a band-1 overflow burst in the
        integrations of epoch 3 (latches invalid, phases exact, fills only inside the burst), a band-1 reset with
        epoch 4 open (band 1 lost in epochs 4 to 7 while band 0 completes, back after the next commit), a schedule cut,
-       and a scalar to vector switch of channel 13 through the command registers between epochs 2 and 3. Listed as a
-       known failure, on the front end's recovery from the overflow.
+       and a scalar to vector switch of channel 13 through the command registers between epochs 2 and 3.
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency

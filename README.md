@@ -121,7 +121,6 @@ start-up (see below). Only `nen_fe` has been laid out.
 Each item is one line with its reason. Tests that fail are listed in `dv/known_failures.txt` with their reasons.
 
 - The six tests of the shared top-level bench (`top_cmds`, `top_time`, `top_axi`, `top_reset`, `top_r1`, `top_50ms`) stop about 1 us into the run on the front-end assertion `OneEntryInSlot` of band 1's second notch, so none of their checks has run and commands at the top, PPS and events at the top, AXI errors at the top, resets in mid-traffic at the top, R1 and the 50 ms run have no result. `top_smoke` and `top_notch` do not hit it. The cause is not found.
-- `top_epoch` fails at its check of the band-1 overflow burst: the front end does not recover from the FIFO overflow and keeps dropping about two of every three band-1 samples until the band reset, so the band-1 sample of epoch 3 is itself an overflow fill. Every other check of the test passes, with all ten epoch sets bit-exact apart from that one flag and no epoch dropped.
 - The acquisition decision agreement is 97.9% (424 of 433 trials) against the 98% target, and the run stopped at 433 of the 500 trials. The code spectrum is transformed at unit scale and shifted afterwards, and its rounding spreads the fixed-point peak ratio by 4 to 7% against the float search. Scaling the replica before the transform gave 98.0% in 200 model-only trials and is not made.
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
 - A restart commit that reaches a lane after a band's time loss and before the lane has accounted for an epoch from before the reset (a window of a few cycles, since a lane and its slice now hold at most one epoch) can still hold the epochs.
