@@ -414,14 +414,44 @@ port of ``nen_code_ram``. The replica point waits when no chip is ready, which t
 
 .. code-block:: none
 
-   C  = DIF_N(c)
-   Cs = sat16(C << (15 - log2 N))                  per rail, clamped to -32768 to 32767
+   A  = 2^(15 - log2 N)
+   C  = DIF_N(A c)
+   Cs = sat16(C)                                   per rail, clamped to -32768 to 32767
    prod(W, Cs).re = (W.re Cs.re + W.im Cs.im + 2^16) >>> 17
    prod(W, Cs).im = (W.im Cs.re - W.re Cs.im + 2^16) >>> 17
 
 W carries the quarter-unit factor 4 and Cs the factor 2^15 / N, so y is the correlation in sample units. Cs is
 stored in stream order (position p holds Cs[bitrev(p)]), so it is read back in the order the data spectrum arrives.
 The product splits each data rail at bit 12, so no multiplier is wider than 13 x 16, and takes four cycles.
+
+The replica enters the forward FFT already scaled by A (``nen_acq_replica`` delivers +A, -A or 0). The twiddle
+roundings of the code transform are then 2^(15 - log2 N) times smaller against the spectrum than with a transform at
+unit scale and a shift afterwards, which spread the fixed-point peak ratio by several percent against a float search.
+
+No rail of the code transform can reach the 24-bit limit. The modulus of a replica point is at most A, a butterfly
+adds two or four values, and a twiddle multiplication scales a modulus by at most 1.0000416 (the largest entry of
+the table) and adds at most 0.71 of rounding. Taken through the stages of each size, every rail of every stage and
+of C stays within the bounds below, and ``nen_acq_spec`` asserts the largest of them on C. The exact transform
+reaches 32,768 only at k = 0 for a replica whose chips are all equal, and sat16 clips it to 32,767.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - A
+     - Bound on every rail
+   * - 1,024
+     - 32
+     - 33,013
+   * - 2,048
+     - 16
+     - 33,739
+   * - 4,096
+     - 8
+     - 33,739
+   * - 8,192
+     - 4
+     - 36,637
 
 Peaks and decision
 ------------------

@@ -42,8 +42,8 @@ line is gone.
    "m030","time","rtl/time/nen_time.sv","579","epoch_index1_q[2*SegWidth-1:SegWidth] <= epoch_base1_high_q + epoch_addend1_high_q +","epoch_index1_q[2*SegWidth-1:SegWidth] <= epoch_base1_high_q - epoch_addend1_high_q +","time_pps"
    "m031","acq","rtl/acq/nen_acq.sv","285","if (!rst_ni) begin","if (rst_ni) begin","acq_search"
    "m032","acq","rtl/acq/nen_acq_fft_rom.sv","1751","default: bank[12] = '0;","default: bank[12] = '1;","acq_fft"
-   "m033","acq","rtl/acq/nen_acq_replica.sv","120","chips_q <= '0;","chips_q <= '1;","acq_search"
-   "m034","acq","rtl/acq/nen_acq_replica.sv","209","assign out_value_o = !coded ? 2'sd0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? 2'sd0 : chips_q[chip_index_q[$clog2(","acq_search"
+   "m033","acq","rtl/acq/nen_acq_replica.sv","122","chips_q <= '0;","chips_q <= '1;","acq_search"
+   "m034","acq","rtl/acq/nen_acq_replica.sv","213","assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? '0 : chips_q[chip_index_q[$clog2(","acq_search"
    "m035","lock","rtl/lock/nen_lock_core.sv","116","assign hit_write = write_valid_q && (write_channel_q == term.channel);","assign hit_write = write_valid_q || (write_channel_q == term.channel);","lock_unit"
    "m036","lock","rtl/lock/nen_lock_update.sv","162","state_o.bits = '0;","state_o.bits = '1;","lock_unit"
    "m037","epoch","rtl/epoch/nen_epoch.sv","251","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"

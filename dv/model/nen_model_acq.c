@@ -345,15 +345,16 @@ int nen_acq_code_spectrum(const nen_acq_job_t *job, const uint64_t *code_ram, ne
     free(c);
     return -1;
   }
+  /* the replica is scaled to 2^(15 - log2 N) before the transform, and its spectrum is only saturated */
+  int32_t amplitude = 1 << (15 - (int)job->log2_points);
   for (unsigned p = 0; p < n_points; p++) {
-    c[p].re = replica[p];
+    c[p].re = replica[p] * amplitude;
     c[p].im = 0;
   }
   int wraps = nen_acq_dif((int)job->log2_points, c, spectrum);
-  int shift = 15 - (int)job->log2_points;
   for (unsigned k = 0; k < n_points; k++) {
-    spectrum[k].re = sat16((int64_t)spectrum[k].re * (1ll << shift));
-    spectrum[k].im = sat16((int64_t)spectrum[k].im * (1ll << shift));
+    spectrum[k].re = sat16(spectrum[k].re);
+    spectrum[k].im = sat16(spectrum[k].im);
   }
   free(replica);
   free(c);

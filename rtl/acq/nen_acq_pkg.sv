@@ -30,6 +30,7 @@ package nen_acq_pkg;
   localparam int unsigned AcqWipeWidth = 8;  // rotated point, quarter units
   localparam int unsigned AcqFftWidth = 24;  // FFT rails
   localparam int unsigned AcqSpecWidth = 16;  // stored code spectrum rails
+  localparam int unsigned AcqSpecScaleLog2 = AcqSpecWidth - 1;  // replica points times N
   localparam int unsigned AcqCohWidth = 20;  // coherent sum rails
   localparam int unsigned AcqPowerWidth = 38;  // non-coherent sum
   localparam int unsigned AcqNoiseWidth = 64;

@@ -15,9 +15,9 @@ module nen_acq_replica
     input  logic        [ AcqLog2Width-1:0] log2_points_i,
     input  logic                            half_i,
     output logic                            busy_o,
-    // one replica point per valid, +1, -1 or 0
+    // one replica point per valid, +A, -A or 0 with A = 2^(15 - log2 N)
     output logic                            out_valid_o,
-    output logic signed [              1:0] out_value_o,
+    output logic signed [ AcqSpecWidth-1:0] out_value_o,
     // code RAM port
     output logic                            ram_req_valid_o,
     input  logic                            ram_req_ready_i,
@@ -40,6 +40,7 @@ module nen_acq_replica
   logic            [       AcqLagWidth:0] point_q;
   logic            [       AcqLagWidth:0] points_q;
   logic            [       AcqLagWidth:0] coded_q;  // points that take chips
+  logic            [    AcqSpecWidth-1:0] amplitude_q;
   code_gen_state_t                        gen_state_q;  // state for the next fill
   logic                                   request_q;  // a fill request is waiting
   logic                                   flight_q;  // a fill is accepted and not yet answered
@@ -114,6 +115,7 @@ module nen_acq_replica
       point_q <= '0;
       points_q <= '0;
       coded_q <= '0;
+      amplitude_q <= '0;
       gen_state_q <= '0;
       request_q <= 1'b0;
       flight_q <= 1'b0;
@@ -152,6 +154,7 @@ module nen_acq_replica
             point_q <= '0;
             points_q <= (AcqLagWidth + 1)'(32'd1 << log2_points_i);
             coded_q <= (AcqLagWidth + 1)'(32'd1 << log2_points_i) >> half_i;
+            amplitude_q <= AcqSpecWidth'(32'd1 << (AcqSpecScaleLog2 - 32'(log2_points_i)));
             chip_count_q <= '0;
             chip_index_q <= '0;
             request_q <= 1'b1;
@@ -206,9 +209,14 @@ module nen_acq_replica
 
   assign busy_o = (state_q != ReplicaIdle);
   assign out_valid_o = emit;
-  assign out_value_o = !coded ? 2'sd0 : chips_q[chip_index_q[$clog2(
+  // Scaled before the forward transform, so the twiddle rounding stays small against the code spectrum.
+  assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(
       WindowChips
-  )-1:0]] ? -2'sd1 : 2'sd1;
+  )-1:0]] ? -$signed(
+      amplitude_q
+  ) : $signed(
+      amplitude_q
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

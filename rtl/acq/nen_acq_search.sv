@@ -50,7 +50,7 @@ module nen_acq_search
   // ==========================================================================
   logic                             replica_busy;
   logic                             replica_valid;
-  logic signed   [             1:0] replica_value;
+  logic signed   [AcqSpecWidth-1:0] replica_value;
   logic                             wipe_busy;
   logic                             wipe_valid;
   logic signed   [AcqWipeWidth-1:0] wipe_re;

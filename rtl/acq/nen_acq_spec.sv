@@ -25,12 +25,12 @@ module nen_acq_spec
   localparam int unsigned Words = (1 << AcqMaxLog2) / WordPoints;
   localparam int unsigned WordAddrWidth = $clog2(Words);
   localparam int unsigned SelWidth = $clog2(WordPoints);
-  localparam int unsigned ShiftedWidth = AcqFftWidth + 5;
   localparam int unsigned PieceWidth = 12;  // low part of a data rail
   localparam int unsigned PartWidth = PieceWidth + 1 + AcqSpecWidth;
   localparam int unsigned ProductWidth = AcqFftWidth + AcqSpecWidth;
   localparam int unsigned SumWidth = ProductWidth + 1;
   localparam int unsigned ProductShift = 17;
+  localparam logic signed [AcqFftWidth-1:0] CodeBound = 36638;
 
   typedef struct packed {
     logic signed [AcqSpecWidth-1:0] im;
@@ -64,16 +64,15 @@ module nen_acq_spec
   // ==========================================================================
   // CODE SPECTRUM
   // ==========================================================================
-  logic                           code_valid_q;
-  logic        [ AcqLagWidth-1:0] code_position_q;
-  logic signed [ShiftedWidth-1:0] code_re_q;
-  logic signed [ShiftedWidth-1:0] code_im_q;
-  word_t                          pack_q;
-  word_t                          code_word;
-  spec_t                          scaled;
+  logic                          code_valid_q;
+  logic        [AcqLagWidth-1:0] code_position_q;
+  logic signed [AcqFftWidth-1:0] code_re_q;
+  logic signed [AcqFftWidth-1:0] code_im_q;
+  word_t                         pack_q;
+  word_t                         code_word;
+  spec_t                         scaled;
 
-  function automatic logic signed [AcqSpecWidth-1:0] saturate(
-      logic signed [ShiftedWidth-1:0] value);
+  function automatic logic signed [AcqSpecWidth-1:0] saturate(logic signed [AcqFftWidth-1:0] value);
     if (value > 32767) return 16'sd32767;
     if (value < -32768) return 16'sh8000;
     return value[AcqSpecWidth-1:0];
@@ -87,11 +86,11 @@ module nen_acq_spec
     end
   end
 
-  // C << (15 - log2 N), then saturated
+  // C of the scaled replica, saturated
   always_ff @(posedge clk_i) begin
     code_position_q <= position_q;
-    code_re_q <= ShiftedWidth'(in_re_i) <<< (4'd15 - log2_points_i);
-    code_im_q <= ShiftedWidth'(in_im_i) <<< (4'd15 - log2_points_i);
+    code_re_q <= in_re_i;
+    code_im_q <= in_im_i;
   end
 
   assign scaled = '{re: saturate(code_re_q), im: saturate(code_im_q)};
@@ -238,6 +237,12 @@ module nen_acq_spec
 
   DataStartIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_start_i |-> !in_valid_i);
+
+  // Every rail of the scaled replica's transform stays within the bound of the chapter, section Code spectrum.
+  CodeSpectrumBound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      code_valid_q |-> code_re_q < CodeBound && code_re_q > -CodeBound &&
+                       code_im_q < CodeBound && code_im_q > -CodeBound);
 
   ProductFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

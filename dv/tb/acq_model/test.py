@@ -368,15 +368,14 @@ def check_search(lib, gen, check):
     check(r.detected == 1, "strong signal not detected")
     check(r.fft_wraps == 0 and r.coherent_wraps == 0 and r.power_wraps == 0, "wraps in a legal job")
 
-    # The code spectrum is transformed at unit scale and shifted afterwards, so its rounding (about 15 dB below
-    # the spectrum, and slightly correlated with it) raises a matched peak by about 5%.
+    # the replica is scaled before its transform, so the fixed-point table stays within 2% of the float one
     f = acq_float.search(job, points)
     check(f["best_bin"] == r.best_bin and f["best_phase"] == r.best_phase, "float search peak position")
     ratio = r.best / f["best"]
-    check(abs(ratio - 1.0) < 0.08, f"fixed against float peak {ratio:.4f}")
+    check(abs(ratio - 1.0) < 0.02, f"fixed against float peak {ratio:.4f}")
     agree = np.abs(table.astype(np.float64) - f["table"]).max() / f["best"]
     print(f"fixed against float: peak ratio {ratio:.5f}, largest table difference {agree:.2e} of the peak")
-    check(agree < 0.08, "fixed against float tables")
+    check(agree < 0.02, "fixed against float tables")
 
     # full scale, all coherent and all non-coherent, at 8,192 points (the 38-bit sums must not wrap)
     for coherent, noncoherent in ((4, 1), (1, 4)):

@@ -196,11 +196,10 @@ def search(pi, pq, job, period):
     x_i = pi[:t_total]
     x_q = pq[:t_total]
 
-    code = replica(period, job["start_chip"], job["code_step"], n, half)
+    code = replica(period, job["start_chip"], job["code_step"], n, half) << (15 - job["log2"])
     c_re, c_im = dif(code.reshape(1, n), np.zeros((1, n), dtype=np.int64))
-    shift = 15 - job["log2"]
-    cs_re = np.clip(c_re[0] << shift, -32768, 32767)
-    cs_im = np.clip(c_im[0] << shift, -32768, 32767)
+    cs_re = np.clip(c_re[0], -32768, 32767)
+    cs_im = np.clip(c_im[0], -32768, 32767)
 
     t = np.arange(t_total, dtype=np.int64)
     lags = n // 2 if half else n
