@@ -431,8 +431,9 @@ unit scale and a shift afterwards, which spread the fixed-point peak ratio by se
 No rail of the code transform can reach the 24-bit limit. The modulus of a replica point is at most A, a butterfly
 adds two or four values, and a twiddle multiplication scales a modulus by at most 1.0000416 (the largest entry of
 the table) and adds at most 0.71 of rounding. Taken through the stages of each size, every rail of every stage and
-of C stays within the bounds below, and ``nen_acq_spec`` asserts the largest of them on C. The exact transform
-reaches 32,768 only at k = 0 for a replica whose chips are all equal, and sat16 clips it to 32,767.
+of C stays within the bounds below, and ``nen_acq_spec`` asserts the largest of them on C. The exact transform is
+at most N A = 32,768 (a constant replica at k = 0, or one alternating point by point at k = N/2), and sat16 clips
+whatever the roundings carry above 32,767.
 
 .. list-table::
    :header-rows: 1
@@ -728,8 +729,37 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        mode with start chip 700, and 8,192 with two coherent blocks on a memory code read through a code RAM model;
        a capture of the next block with a negative mix step; a late capture; a band reset of a running capture
        and of a waiting one; a reuse job after the band reset (NoSnapshot); a full-scale capture of 32,768 points
-       searched at N = 8,192 all coherent (peak 0.92 x 2^37) and all non-coherent. Random ready on the record
+       searched at N = 8,192 all coherent (peak 0.87 x 2^37) and all non-coherent. Random ready on the record
        port and the code RAM.
      - passes, 24 records. Target case 848,394 search cycles.
+   * - ``acq_trials``
+     - The first 10 trials of ``make acq-trials`` (below).
+     - passes, 10 of 10 agree
 
-Not run for this unit: synthesis and timing, and the 500-trial decision comparison with a floating-point search.
+Decision agreement
+------------------
+
+``make acq-trials`` runs 500 seeded trials of the target job (one C/A PRN, 41 bins 500 Hz apart, N = 2,048,
+Nnc = 10, threshold 3.5) on the ``acq_unit`` testbench. Each trial draws its PRN, Doppler, code phase and a C/N0
+from 28 to 44 dB-Hz, so the trials span the detection threshold. Every result is checked bit for bit against the
+model, and its decision is compared with the NumPy double-precision search (``dv/model/acq_float.py``) on the same
+snapshot. The requirement is agreement in at least 98% of the 500 trials.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Trials
+     - Agreeing
+     - Target
+   * - ``make acq-trials``
+     - 500
+     - 496 (99.2%)
+     - at least 98% of 500
+
+The four disagreements (trials 161, 239, 435 and 496) all lie where the float ratio is within 3% of the threshold
+(3.459 to 3.593 against 3.5). In each the fixed-point ratio differs from the float one by 3 to 6%, three times
+below and once above.
+
+The synthesis chapter holds the figures of ``make synth SYNTH_BLOCKS=nen_acq``. That run was made on the RTL from
+before the replica was scaled ahead of the forward transform, and was not repeated.
