@@ -32,6 +32,7 @@ module nen_rf_driver #(
   longint      gap_end[$];
   bit          gap_seen[longint];
   bit          stop_clock;
+  bit          powering_up = 1'b1;  // until the band reset first falls
 
   function automatic int unsigned next_random();
     rand_state ^= rand_state << 13;
@@ -163,7 +164,7 @@ module nen_rf_driver #(
     rand_state = SEED * 32'h9e3779b9 + 32'h7f4a7c15;
     if (rand_state == 0) rand_state = 1;
     clk_o = 1'b0;
-    rst_no = 1'b0;
+    rst_no = 1'b1;
     valid_o = 1'b0;
     sample_o = '0;
     start_offset_ps = real'(next_random() % 100000) * period_ps() / 100000.0;
@@ -190,6 +191,15 @@ module nen_rf_driver #(
     end
   end
 
+  // POWER-UP
+  // The band reset is high at time zero and falls 1 ps later. A reset that is low from time zero
+  // makes no edge in Verilator, so flops behind its synchronizers keep their random initial state
+  // until the first clock, and assertions see them out of reset.
+  initial begin
+    #1ps rst_no = 1'b0;
+    powering_up = 1'b0;
+  end
+
   // A reset restarts the index, and the buffer carries on where it was.
   always @(negedge rst_no) begin
     reset_count++;
@@ -198,9 +208,11 @@ module nen_rf_driver #(
   end
 
   always @(posedge rst_no) begin
-    reset_buffer_base = buffer_pos;
-    index = 0;
-    present();
+    if (!powering_up) begin
+      reset_buffer_base = buffer_pos;
+      index = 0;
+      present();
+    end
   end
 
 endmodule
