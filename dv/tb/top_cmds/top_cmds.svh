@@ -83,6 +83,7 @@
     int unsigned reserved;
     int unsigned flush_tags[$];
     longint dump_sample;
+    int epoch;
 
     watchdog_cycles = 6_000_000;
     band0_args = "--seed 31 --ppm 100 --ca prn=5,cn0=50,dopp=1500,code=966.3 --ca prn=12,cn0=47,dopp=-2200,code=600.6";
@@ -184,9 +185,13 @@
     c.code_step = chans[track_of_channel[CmdChEpoch]].cfg.code_step + 48'd40_000_000;
     send(c, ExpectApply);
     check(model_command(chans[track_of_channel[CmdChEpoch]].model, c) == 0, "model look-ahead command");
-    dump_sample = nen_model_chan_epoch_sample(chans[track_of_channel[CmdChEpoch]].model,
-                                              int'((pub + 40 - CmdStartBlock) * 512 / 48_005 + 1),
-                                              400_000);
+    // the first code epoch, and so the first dump, after block pub + 30
+    epoch = 0;
+    do begin
+      epoch++;
+      dump_sample = nen_model_chan_epoch_sample(chans[track_of_channel[CmdChEpoch]].model, epoch,
+                                                400_000);
+    end while (dump_sample >= 0 && dump_sample <= (pub + 30) * 512 && epoch < 8);
     check(dump_sample > (pub + 30) * 512, $sformatf("no epoch sample found (%0d)", dump_sample));
     // the look-ahead model is rebuilt below, so the command is not applied twice
     c = new_command(CmdChEpoch, dump_sample);
@@ -346,14 +351,16 @@
     for (int b = 0; b < Bands; b++) check_band_clean(b);
     read_ring(0);
     model_catch_up();
+    // The flush channel is stopped during its second integration, so one dump is all it has.
     foreach (chans[j]) begin
+      int unsigned least = (j == track_of_channel[CmdChFlush]) ? 1 : 2;
       published(chans[j].band, pub);
       if (chans[j].complete > (pub - 4) * 512) chans[j].complete = (pub - 4) * 512;
       finish_track(j);
       $display("channel %0d gen %0d (%s): %0d dumps bit-exact", chans[j].channel,
                chans[j].generation, chans[j].cfg.mode.name(), chans[j].matched);
-      check(chans[j].matched >= 2, $sformatf("channel %0d: only %0d dumps", chans[j].channel,
-                                            chans[j].matched));
+      check(chans[j].matched >= least, $sformatf("channel %0d: only %0d dumps", chans[j].channel,
+                                                chans[j].matched));
     end
 
     $display("%0d commands, %0d records, %0d checks, %0d cycles", sent.size(), records_read[0],
