@@ -673,7 +673,24 @@ and that no other interrupt line rises.
        1,336, the lag computed from the generator. The job takes 815,490 cycles from the push to ``JOBS_DONE``, of
        which the capture of 2 ms of signal is most and the search 29,119 cycles. About 110 s of simulation.
 
-Run them with ``make test T=top_smoke`` and ``make test T=top_acq``. Not run at the top level yet: band and core
-resets in mid-traffic, command rejections other than late, epochs and their record sets, lock detection with bit
-records, all 72 channels at full load over 50 ms, the acquisition target case with its cycle count, and the update
-latency measurement with every channel dumping in one millisecond.
+   * - ``top_cmds``
+     - passes with 1,121 checks. 76 commands on eight channels, every outcome as expected and equal to the model's,
+       among them a command on the sample that closes an integration (sample 50,666 of channel 2), code adjustments
+       of exactly two chips and beyond, a saturated channel with a late third command, rejections at push (an index
+       not after the previous one, a bad channel, a stopped channel), and a full status FIFO answered with SLVERR and
+       flushed by a stop. 40 dump records, all bit-exact.
+   * - ``top_r1``, 2 ms
+     - passes with 6,847 checks. 216 dumps of 72 scalar channels bit-exact, each update taking effect at its dump
+       sample, the worst resumed pass dispatched 710 cycles after its dump.
+   * - ``top_50ms``, 2 ms slice
+     - passes with 3,156 checks. 112 dump records of 72 channels bit-exact, no sample dropped, no overrun, no stale
+       loop dump.
+
+Each test runs with ``make test T=name``. ``make top-r1`` runs 20 ms of the update latency measurement
+(1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). Not run at the top level yet:
+band and core resets in mid-traffic, epochs and their record sets, lock detection with bit records, and the
+acquisition target case with its cycle count.
+
+The RF driver holds each band reset high at time zero and drops it 1 ps later. A reset that is low from time zero
+makes no edge in Verilator, so the band's reset synchronizers would keep their random initial state until the first
+clock, and an assertion sampled at that clock would see the band out of reset with random pipeline state.
