@@ -10,7 +10,7 @@
     longint run_end;
     longint next_report;
     logic [31:0] data;
-    real start_s;
+    real start_ms;
 
     void'($value$plusargs("run_ms=%d", run_ms));
     if ($test$plusargs("both_fast")) ppm1 = 100.0;
@@ -63,7 +63,7 @@
     bands_up();
     $display("[cycle %0d] 72 channels running", cycle);
 
-    start_s = $realtime / 1.0e12;
+    start_ms = $realtime / 1.0e9;
     run_end = 4 * 512 + longint'(run_ms) * 48_005;
     next_report = 48_000;
     while (u_rf0.index < run_end) begin
@@ -100,6 +100,6 @@
               chans[j].dump_index[d]));
       end
     end
-    $display("all-channel run: %0d ms of band 0, %0d dump records bit-exact, 0 dropped, %0.1f s",
-             run_ms, records_read[0], $realtime / 1.0e12 - start_s);
+    $display("all-channel run: %0d ms of band 0, %0d dump records bit-exact, 0 dropped, %0.2f ms",
+             run_ms, records_read[0], $realtime / 1.0e9 - start_ms);
   endtask
