@@ -57,10 +57,14 @@
   logic pps_q;
   int unsigned pps_high;
   logic [31:0] pps_error_q;
+  bit pps_primed;  // pps_q and pps_error_q hold a sampled value
 
+  // The first sample only primes the monitor, since the held values start random.
   always @(negedge clk) begin
     if (time_monitor_on && rst_n) begin
-      if (pps && !pps_q) begin
+      if (!pps_primed) begin
+        pps_primed = 1'b1;
+      end else if (pps && !pps_q) begin
         pps_edges.push_back('{cycle: run_cycle, error: pps_error});
         pps_high = 1;
       end else if (pps) begin
@@ -250,20 +254,13 @@
     return 1'b1;
   endfunction
 
-  // The reset ends in the time step of a rising edge, so cycle 0 of the time chapter is that edge
-  // or the next one. The first capture decides, and every later observation must agree.
-  function automatic chandle time_replay(longint end_cycle);
-    chandle model;
+  // Replay every observation on a model whose cycle 0 is run_cycle shift. Returns whether all of
+  // them agree, and with report set fails the test at the first that does not.
+  function automatic bit time_replay_shift(int shift, longint end_cycle, bit report,
+                                           output chandle model);
     longint first = (time_commits.size() > 0) ? time_commits[0].lo : end_cycle;
-    int shift = 0;
-    model = nen_model_time_new_shift(0);
-    if (!time_segment(model, 0, first, 1'b0)) begin
-      nen_model_time_free(model);
-      shift = 1;
-    end
     model = nen_model_time_new_shift(shift);
-    void'(time_segment(model, 0, first, 1'b1));
-    $display("time base: cycle 0 is rising edge %0d after the reset release", shift);
+    if (!time_segment(model, 0, first, report)) return 1'b0;
     foreach (time_commits[i]) begin
       longint upto = (i + 1 < time_commits.size()) ? time_commits[i+1].lo : end_cycle;
       longint chosen = -1;
@@ -274,13 +271,36 @@
         nen_model_time_free(trial);
       end
       if (chosen < 0) begin
-        $display("commit %0d (%s) in cycles %0d to %0d agrees with no cycle; first cycle shown", i,
-                 time_commits[i].pps ? "PPS" : "time", time_commits[i].lo, time_commits[i].hi);
+        if (report)
+          $display("commit %0d (%s) in cycles %0d to %0d agrees with no cycle; first cycle shown",
+                   i, time_commits[i].pps ? "PPS" : "time", time_commits[i].lo,
+                   time_commits[i].hi);
         chosen = time_commits[i].lo;
       end
       apply_time_commit(model, time_commits[i], chosen);
-      void'(time_segment(model, time_commits[i].lo, upto, 1'b1));
+      if (!time_segment(model, time_commits[i].lo, upto, report)) return 1'b0;
     end
+    return 1'b1;
+  endfunction
+
+  // The reset ends in the time step of a rising edge, so cycle 0 of the time chapter is that edge
+  // or the next one. run_cycle races with the same release and may count that edge as cycle -1 or
+  // 0, so cycle 0 is run_cycle -1, 0 or 1. The one on which the whole run agrees is taken, and the
+  // run is then replayed on it with every disagreement failing the test.
+  function automatic chandle time_replay(longint end_cycle);
+    chandle model;
+    int shift = 0;
+    int candidates[3] = '{0, 1, -1};
+    foreach (candidates[c]) begin
+      bit agrees = time_replay_shift(candidates[c], end_cycle, 1'b0, model);
+      nen_model_time_free(model);
+      if (agrees) begin
+        shift = candidates[c];
+        break;
+      end
+    end
+    $display("time base: cycle 0 is run cycle %0d", shift);
+    void'(time_replay_shift(shift, end_cycle, 1'b1, model));
     return model;
   endfunction
 
