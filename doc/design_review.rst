@@ -21,7 +21,7 @@ row whose test does not exist yet says so.
        update 507 samples (10.56 us) later, and a caught-up lane revisited a context only after about 4,096 cycles.
      - A scalar or hybrid pass stops at the sample that closes the integration, and the context resumes at the next
        sample once the update is written, with resumed contexts served first. The loop delay is zero samples.
-     - Partly. ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. The top-level run with all 72 channels dumping in one millisecond (``top_r1``, ``make top-r1``) is written but stops at start-up on a front-end assertion, so it has no figure.
+     - Partly. ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. At the top level, with all 72 channels dumping in one millisecond for 20 ms (``make top-r1``), the worst update is applied 1,206 cycles after its dump.
    * - R2
      - high
      - A band reset cleared only the FIFO write pointer. The read side replayed ten stale entries into the flushed ring
@@ -34,7 +34,7 @@ row whose test does not exist yet says so.
      - With both shadow slots full, a command 350 blocks early was rejected as slots full.
      - Commands wait in a 64-entry store with one list per channel. Rejections are limited to late, not after the
        previous command, adjustment over two chips, and bad or stopped channel.
-     - ``dma_cmdq`` (many channels, one saturated, every status in order), ``top_smoke`` (a mid-block command applied and a late one rejected through the queue at the top). The top-level stream against the model (``top_cmds``) stops at start-up on a front-end assertion.
+     - ``dma_cmdq`` (many channels, one saturated, every status in order), ``top_smoke`` (a mid-block command applied and a late one rejected through the queue at the top). ``top_cmds`` (76 commands at the top, every outcome and dump against the model).
    * - R4
      - medium
      - A channel stopped and restarted while its last update was in flight took the stale update into the new track.
@@ -85,7 +85,7 @@ row whose test does not exist yet says so.
      - The PPS error word was measured against the instant, not the instant plus the offset, and overflowed with an
        offset.
      - The residual is measured against the instant plus the offset.
-     - ``time_pps`` (nonzero offset, steering across a second boundary). The top-level test against a time-base model (``top_time``) stops at start-up on a front-end assertion.
+     - ``time_pps`` (nonzero offset, steering across a second boundary). ``top_time`` (PPS edges, residuals and event stamps at the top against a time-base model).
    * - R13
      - low
      - A 10,230-chip code at two samples per chip needs 20,460 points, beyond the 8,192-point FFT.

@@ -131,8 +131,9 @@ Unit tests
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
-       of 72 scalar channels (R1), and a 2 ms slice of the all-channel run. All six stop at start-up on a front-end
-       assertion and are listed as known failures, so none of their checks has run.
+       of 72 scalar channels (R1), and a 2 ms slice of the all-channel run. ``top_time`` replays PPS edges, captures
+       and event stamps on the time model, taking each commit in the first cycle of its register write that every
+       later observation agrees with.
 
 Formal and mutants
 ------------------
