@@ -146,8 +146,9 @@
     read_ring(0);
     model_catch_up();
 
+    // Asserted clear of the falling edge, where the bench checks that no port is active in reset.
     @(negedge clk);
-    rst_n = 1'b0;
+    #100ps rst_n = 1'b0;
     last_index[0] = u_rf0.index;
     last_index[1] = u_rf1.index;
     $display("[cycle %0d] core reset at band indices %0d and %0d", cycle, last_index[0],
