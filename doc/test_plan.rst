@@ -133,7 +133,7 @@ Unit tests
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
        of 72 scalar channels (R1), and a 2 ms slice of the all-channel run. ``top_time`` replays PPS edges, captures
        and event stamps on the time model, taking each commit in the first cycle of its register write that every
-       later observation agrees with.
+       later observation agrees with. ``top_reset`` is listed as a known failure.
 
 Formal and mutants
 ------------------

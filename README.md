@@ -120,6 +120,7 @@ The 50 ms all-channel run (`make top-50ms`) has no figure yet. Only `nen_fe` has
 
 Each item is one line with its reason. Tests that fail are listed in `dv/known_failures.txt` with their reasons.
 
+- `top_reset` fails after its core reset: the bench reads `BAND_PUBLISHED` before the first block after the reset is published, so it reads 0 and the new tracks start at block 3, which the model cannot run. Both band resets alone pass with every check.
 - `top_epoch` fails: the gatherer drops two of the first epochs with no reset or commit, so the epoch cases behind it (partial set, overflow during an epoch, band reset with an epoch open, mode switch) are not reached. Record sets used to lose records in `nen_dma` staging, and record ports now wait while their ring's staging area is full, after which the first two sets reach the ring whole.
 - The acquisition decision agreement is 97.9% (424 of 433 trials) against the 98% target, and the run stopped at 433 of the 500 trials. The code spectrum is transformed at unit scale and shifted afterwards, and its rounding spreads the fixed-point peak ratio by 4 to 7% against the float search. Scaling the replica before the transform gave 98.0% in 200 model-only trials and is not made.
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
