@@ -687,8 +687,9 @@ and that no other interrupt line rises.
        loop dump.
 
 Each test runs with ``make test T=name``. ``make top-r1`` runs 20 ms of the update latency measurement
-(1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). Not run at the top level yet:
-band and core resets in mid-traffic, epochs and their record sets, lock detection with bit records, and the
+(1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). ``top_axi`` and ``top_time`` pass as well, and
+``top_reset`` passes both band resets and fails after its core reset (see the known issues). Not run at the top level
+yet: epochs and their record sets, lock detection with bit records, and the
 acquisition target case with its cycle count.
 
 The RF driver holds each band reset high at time zero and drops it 1 ps later. A reset that is low from time zero
