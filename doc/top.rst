@@ -687,7 +687,9 @@ and that no other interrupt line rises.
        loop dump.
 
 Each test runs with ``make test T=name``. ``make top-r1`` runs 20 ms of the update latency measurement
-(1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). ``top_axi`` and ``top_time`` pass as well, and
+(1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). ``make top-50ms`` runs the
+all-channel test for 50 ms with band 1 at -100 ppm and at +100 ppm, and each run keeps 2,700 dump records bit-exact
+with no sample dropped. ``top_axi`` and ``top_time`` pass as well, and
 ``top_reset`` passes both band resets and fails after its core reset (see the known issues). Not run at the top level
 yet: epochs and their record sets, lock detection with bit records, and the
 acquisition target case with its cycle count.

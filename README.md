@@ -102,6 +102,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | lane cycles per block period, twelve contexts all dumping | 3,588 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
+| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped | no sample dropped over 50 ms | `make top-50ms` |
 | scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us) | within 10 us (3,840 cycles) | `make top-r1` |
 | carrier jitter, 45 dB-Hz, 10 ms, 15 Hz PLL, 8 channels of 2,000 dumps pooled | 0.02152 rad, -0.11 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
@@ -114,7 +115,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-The 50 ms all-channel run (`make top-50ms`) has no figure yet. Only `nen_fe` has been laid out.
+Only `nen_fe` has been laid out.
 
 ## Known issues
 
