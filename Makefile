@@ -180,10 +180,16 @@ top-r1:
 	  { tail -n 5 $(LONG_DIR)/top_r1.log; exit 1; }
 
 .PHONY: top-lock-long
-# Bit synchronization and data-bit extraction at the top level on 50 bit/s data. The data bits are
-# 20 ms long and the top level simulates about 25 us per second, so the run takes about an hour.
+# Bit synchronization and data-bit extraction at the top level on 50 bit/s data (the data bits are
+# 20 ms long and the top level simulates about 25 us per second, so this takes about an hour), and
+# beside it the C/N0 of the model chain over windows of 4,096 dumps at 1 ms and 512 dumps at 20 ms.
 top-lock-long:
-	@dv/run_tests.sh run top_lock; dv/run_tests.sh summary top_lock
-	@$(BUILD)/tests/top_lock/Vtop_lock +verilator+rand+reset+2 +verilator+seed+1 +long \
-	  > $(BUILD)/tests/top_lock_long.log 2>&1; tail -n 8 $(BUILD)/tests/top_lock_long.log; \
-	  grep -qxE 'PASS[[:space:]]*' $(BUILD)/tests/top_lock_long.log
+	@mkdir -p $(LONG_DIR)
+	@$(call long_build,top_lock)
+	@$(call long_run,top_lock) +long > $(LONG_DIR)/top_lock_long.log 2>&1 & \
+	  $(call long_run,top_lock) +cn0_model > $(LONG_DIR)/top_lock_cn0.log 2>&1 & \
+	  wait
+	@status=0; for log in $(LONG_DIR)/top_lock_long.log $(LONG_DIR)/top_lock_cn0.log; do \
+	  grep -E '^(channel|C/N0 chain [0-9]|[0-9]+ polls)' $$log; grep -qxE 'PASS[[:space:]]*' $$log || \
+	  { tail -n 5 $$log; status=1; }; \
+	done; exit $$status

@@ -498,3 +498,59 @@ Results
    * - longest run of ready low, record taken every fourth cycle
      - 3 cycles
      - 4 cycles
+
+Top level
+~~~~~~~~~
+
+At the top level the lock unit is checked against a second reference, ``dv/model/nen_model_lock.c``, written in C
+from this chapter alone. ``top_lock`` reads every dump record that reaches the dump ring in host memory, checks it
+against the lane and loop models fed with the same RF samples, takes the code epoch from them (the dump record does
+not carry it) and hands the dump to the reference. The tracking registers, the data-bit records and the interrupt
+are then compared with the reference 8,000 samples after every dump.
+
+Where this chapter leaves a reading open, the reference takes the following one.
+
+* Bit sync is decided only at a dump that counts a sign change.
+* The ``B`` field of ``CHAN_STATUS`` reads 0 until bit sync is declared.
+* ``CHAN_STATUS`` bit 2 (estimate present) is set when the last window gave an estimate (``E > 0``, ``Sn != 0`` and
+  ``span != 0``). The RTL sets it at every window end, so the two differ after a window without an estimate.
+
+Loss of lock follows from the window rule. A channel whose last window with signal ended locked reports the loss at
+the end of its first window that lies wholly after the signal is lost, so at most ``2^(k+1)`` integrations after
+the loss, and the registers show it 17 cycles after that dump.
+
+The 1 dB limit on C/N0 cannot be checked on the RTL at the top level: one window of 4,096 dumps at 1 ms is 4.1 s
+of samples, about 45 hours of top-level simulation at 25 us per second. ``top_lock`` therefore uses windows of two
+dumps and holds the RTL bit-exact to the reference on every dump, and ``make top-lock-long`` runs the same chain
+of models (IF generator, front-end, lane, loop and lock models) for full windows and checks the limit there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Run
+     - Target
+   * - ``cn0``, ``pli``, lock, loss, bit sync, slip, status, maps, pending bits and data-bit records bit-exact
+       against the reference on the dumps in host memory, five C/A channels at 30, 35, 40, 45 and 50 dB-Hz,
+       ``k = 1``, ``Tc`` 40 dB-Hz
+     - ``top_lock``
+     - ``make test``
+   * - every dump record in host memory equal to the lane model's dump
+     - ``top_lock``
+     - ``make test``
+   * - the 45 and 50 dB-Hz signals removed from the band 50 samples before the end of their first window, so the
+       next window is wholly without signal; each one whose window with signal ended locked must end that next
+       window unlocked with its loss status set, and the tracking interrupt pending
+     - ``top_lock``
+     - ``make test``
+   * - C/N0 within 1 dB of the set value in every window of 4,096 dumps at 1 ms and 512 dumps at 20 ms, 30 to
+       50 dB-Hz
+     - model chain, ``top_lock +cn0_model``
+     - ``make top-lock-long``
+   * - bit sync on the 50 dB-Hz signal carrying 50 bit/s data, every extracted bit equal to the generated bit up to
+       the Costas sign, records bit-exact against the reference
+     - ``top_lock +long``
+     - ``make top-lock-long``
+   * - C/N0 within 1 dB and bit sync on synthesized dumps
+     - ``lock_unit``
+     - ``make test``

@@ -123,7 +123,11 @@ Unit tests
      - A CW tone 700 kHz from a tracked C/A channel's carrier at a jammer-to-signal ratio of 35.8 dB, both notches
        on: convergence within the stated bound, every dump bit-exact, prompt power within 1 dB of a clean model run.
    * - ``top_lock``
-     - Lock state, C/N0 and loss of lock at the top level through the tracking registers.
+     - Five C/A channels from 30 to 50 dB-Hz with windows of two dumps: every dump record in host memory against
+       the lane model, and ``cn0``, ``pli``, lock, loss, bit sync, slips, status, maps, pending bits and data-bit
+       records bit-exact against the lock reference written from the lock chapter, fed with those dumps. The 45 and
+       50 dB-Hz signals leave the band just before the end of their first window, and a channel locked there must
+       report the loss at the end of the next window. Listed as a known failure (the estimate-present status bit).
    * - ``top_epoch``
      - Epoch record sets in the measurement ring against the epoch model: all 72 channels and a partial set, a code
        wrap, dump and epoch on one sample, a front-end overflow during an epoch, a band reset with an epoch open, a
@@ -153,3 +157,7 @@ These targets measure figures that do not fit the CI time. ``make test`` runs a 
   every result bit-exact against the model and the decision agreement with the NumPy float search.
 * ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
 * ``make top-r1``: 20 ms of the all-channel update latency measurement.
+* ``make top-lock-long``: ``top_lock`` with the 50 dB-Hz signal carrying 50 bit/s data until three data bits are
+  extracted (bit sync, every bit equal to the generated bit, records bit-exact), and beside it the model chain of
+  ``top_lock`` run alone for full windows, with every window's C/N0 within 1 dB of the set value from 30 to
+  50 dB-Hz at 1 ms (4,096 dumps) and 20 ms (512 dumps).

@@ -10,8 +10,9 @@ dv/model/nen_model_fe.c
 dv/model/nen_model_loop.c
 dv/model/nen_model_dpi.c
 dv/model/nen_model_dpi.sv
-dv/tb/lock_unit/lock_model.c
-dv/tb/top_lock/lock_top.c
+dv/model/nen_model_lock.c
+dv/model/nen_model_lock_dpi.c
+dv/model/nen_model_lock_dpi.sv
 dv/common/nen_rf_driver.sv
 dv/common/nen_axil_host.sv
 dv/common/nen_axi_mem.sv

@@ -4,6 +4,7 @@ module tb_top_lock;
 
   import nen_pkg::*;
   import nen_model_dpi::*;
+  import nen_model_lock_dpi::*;
   import nen_gen_dpi::*;
 
   localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
@@ -19,6 +20,7 @@ module tb_top_lock;
   localparam int unsigned DataRecords = 3;  // data-bit records the long run waits for
   localparam longint DumpSpacing = 48_000;  // samples per code period, close enough to place the polls
   localparam longint PollDelay = 8_000;
+  localparam longint RemoveAhead = 50;  // samples of the last window with signal that are already without it
 
   // Five C/A signals from 30 to 50 dB-Hz, each with a code epoch about 12 us after the start block.
   // In the long run the 50 dB-Hz one carries alternating data bits, whose first edge falls at the
@@ -30,6 +32,7 @@ module tb_top_lock;
   localparam real CodeAtZero = 968.0;
   localparam real DataCodeAtZero = 19.0 * 1023.0 + 968.0;
   localparam string DataBits = "0101010101010101010101010101010101010101";
+  localparam bit Removed[Signals] = '{0, 0, 0, 1, 1};  // signals that leave in the short run
 
   // record rings in host memory
   localparam logic [63:0] DumpRingBase = 64'h0000_0040_0010_0000;
@@ -43,23 +46,25 @@ module tb_top_lock;
   localparam logic [31:0] TrackIntPending = 32'h018;
   localparam logic [31:0] TrackLossStatus = 32'h020;
   localparam logic [31:0] TrackLossEnable = 32'h030;
+  localparam logic [31:0] TrackSyncStatus = 32'h040;
+  localparam logic [31:0] TrackSlipStatus = 32'h060;
   localparam logic [31:0] TrackLocked = 32'h0A0;
+  localparam logic [31:0] TrackSynced = 32'h0B0;
   localparam logic [31:0] TrackChanCfg = 32'h200;
   localparam logic [31:0] TrackChanEstimate = 32'h400;
   localparam logic [31:0] TrackChanStatus = 32'h600;
   localparam int CnThreshold = 40 * 256;  // 2^-8 dB-Hz
-  localparam int PliThreshold = 16'h4000;
+  localparam int PliThreshold = 32'h4000;
+  localparam logic [31:0] SyncCtrl = 32'h0001_0101;
 
   bit long_run;
   longint watchdog_cycles;
-  bit signal_gone;
-  longint removed_at;
 
   // ==========================================================================
   // CLOCKS, RESET AND DUT
   // ==========================================================================
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b1;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle;
 
   always #(1302.083ps) clk = ~clk;
@@ -103,7 +108,7 @@ module tb_top_lock;
   axi_rsp_t                      axi_rsp;
   logic                          pps;
   logic      [PpsErrorWidth-1:0] pps_error;
-  logic      [   IrqLines-1:0]   irq;
+  logic      [     IrqLines-1:0] irq;
 
   nen_axil_host #(
       .SEED(27)
@@ -156,32 +161,23 @@ module tb_top_lock;
   initial begin
     long_run = $test$plusargs("long");
     watchdog_cycles = long_run ? 64'd60_000_000 : 64'd3_000_000;
-    repeat (watchdog_cycles) @(posedge clk);
+    repeat (int'(watchdog_cycles)) @(posedge clk);
     $fatal(1, "watchdog: %0d cycles", watchdog_cycles);
   end
 
   `include "top_host.svh"
 
   // ==========================================================================
-  // MODEL
+  // LANE AND LOOP MODELS
   // ==========================================================================
-  import "DPI-C" function void lock_top_reset();
-  import "DPI-C" function void lock_top_cfg(input int pli_threshold, input int cn0_threshold, input int sync_minimum,
-                                            input int sync_margin, input int slip_shift, input int record_bits);
-  import "DPI-C" function void lock_top_channel(input int channel, input int bit_period, input int window);
-  import "DPI-C" function int lock_top_dump(input int channel, input int generation, input longint index,
-                                            input int code_epoch, input int flags, input int prompt_i,
-                                            input int prompt_q, input int noise_i, input int noise_q);
-  import "DPI-C" function longint lock_top_record_word(input int word);
-  import "DPI-C" function int lock_top_status(input int channel, input int field);
-
+  // They give the code epoch of every dump, which the dump record does not carry, and the dump
+  // records themselves are checked against them.
   typedef struct {
     int         channel;
     chan_cfg_t  cfg;
     loop_coef_t coef;
     chandle     model;
     int         dumps;
-    int         windows;
   } chan_t;
 
   chan_t chans[Signals];
@@ -190,7 +186,11 @@ module tb_top_lock;
   chandle loop_model;
   longint fed;
   block_flags_t model_block_flags;
-  logic [63:0] want_records[$][4];
+  dump_t model_dumps[longint];
+
+  function automatic longint dump_key(int channel, longint index);
+    return (index << 7) | longint'(channel);
+  endfunction
 
   function automatic void feed(longint upto);
     longint index;
@@ -199,7 +199,9 @@ module tb_top_lock;
     while (fed < upto) begin
       byte unsigned s = u_rf0.sample_at(fed);
       void'(nen_model_fe_entry(fe_model, fed, 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
-      while (nen_model_fe_pop(fe_model, index, sample, flags) != 0) begin
+      while (nen_model_fe_pop(
+          fe_model, index, sample, flags
+      ) != 0) begin
         nen_model_ring_write(ring_model, index, sample);
         model_block_flags.gap |= flags[0];
         model_block_flags.overflow |= flags[1];
@@ -214,7 +216,6 @@ module tb_top_lock;
     end
   endfunction
 
-  // Runs the lane and loop models of every channel to sample t and hands each dump to the lock model.
   function automatic void run_models(longint t);
     dump_t d;
     loop_update_t u;
@@ -224,20 +225,15 @@ module tb_top_lock;
       forever begin
         r = nen_model_chan_run(chans[k].model, ring_model, t);
         check(r >= 0, $sformatf("channel %0d: model run failed", chans[k].channel));
-        while (model_dump_pop(chans[k].model, d)) begin
-          int flags = {d.flags.band_gen, 3'b0, d.flags.blanked, d.flags.overrun, d.flags.overflow, d.flags.gap,
-                       d.flags.valid};
+        while (model_dump_pop(
+            chans[k].model, d
+        )) begin
           check(model_loop_dump(loop_model, d, u) == 1, $sformatf("channel %0d: no model update", d.channel));
-          void'(nen_model_chan_update(chans[k].model, int'(u.generation), int'(u.carr_correction),
-                                      longint'(signed'(u.code_correction))));
+          void'(nen_model_chan_update(
+              chans[k].model, int'(u.generation), int'(u.carr_correction), longint'(signed'(u.code_correction))
+          ));
+          model_dumps[dump_key(int'(d.channel), longint'(d.index))] = d;
           chans[k].dumps++;
-          if (lock_top_dump(int'(d.channel), int'(d.generation), longint'(d.index), int'(d.code_epoch), flags,
-                            int'(d.acc[TapPrompt].i), int'(d.acc[TapPrompt].q), int'(d.acc[TapNoise].i),
-                            int'(d.acc[TapNoise].q)) != 0) begin
-            logic [63:0] words[4];
-            for (int w = 0; w < 4; w++) words[w] = 64'(lock_top_record_word(w));
-            want_records.push_back(words);
-          end
         end
         if (r != RunWait) break;
       end
@@ -245,56 +241,192 @@ module tb_top_lock;
   endfunction
 
   // ==========================================================================
-  // REGISTERS AGAINST THE MODEL
+  // LOCK REFERENCE ON THE DUMPS IN HOST MEMORY
   // ==========================================================================
-  int unsigned polls;
-  int unsigned locked_windows;
-  int unsigned losses;
-  real worst_error[Signals];
+  typedef struct {
+    bit     restart;
+    bit     window_end;
+    bit     estimate;
+    int     cn0;
+    int     pli;
+    bit     locked;
+    bit     loss;
+    bit     sync;
+    bit     slip;
+    bit     record;
+    longint words[4];
+  } outcome_t;
 
-  // C/N0 tolerance of a window of 2^k dumps at 1 ms: 1 dB at 4,096 dumps, growing as 1 / sqrt(2^k).
-  function automatic real cn0_tolerance(int k);
-    return 1.0 * $sqrt(4096.0 / real'(1 << k));
+  typedef struct {
+    int     windows;
+    int     estimates;
+    longint window_start;
+    real    worst_error;
+    longint restart_index;
+    bit     locked_with_signal;  // the last window with signal ended locked
+    bit     clear_checked;       // the first window without signal has ended
+    longint loss_index;
+  } track_t;
+
+  chandle lock_ref;
+  track_t tracks[Signals];
+  logic [63:0] want_records[$][4];
+  int unsigned dumps_read;
+  int unsigned status_estimate_differences;
+  int unsigned windows_locked;
+  int unsigned losses_checked;
+  longint removed_at = -1;
+
+  function automatic outcome_t reference_dump(dump_t d);
+    outcome_t o;
+    int flags = 32'({
+      d.flags.band_gen, 3'b0, d.flags.blanked, d.flags.overrun, d.flags.overflow, d.flags.gap, d.flags.valid
+    });
+    int word = nen_model_lock_dump(
+        lock_ref,
+        int'(d.channel),
+        int'(d.generation),
+        longint'(d.index),
+        int'(d.code_epoch),
+        flags,
+        int'(d.acc[TapPrompt].i),
+        int'(d.acc[TapPrompt].q),
+        int'(d.acc[TapNoise].i),
+        int'(d.acc[TapNoise].q),
+        o.pli,
+        o.words[0],
+        o.words[1],
+        o.words[2],
+        o.words[3]
+    );
+    o.restart = word[0];
+    o.window_end = word[1];
+    o.estimate = word[2];
+    o.locked = word[3];
+    o.loss = word[4];
+    o.sync = word[5];
+    o.slip = word[6];
+    o.record = word[7];
+    o.cn0 = (word >> 16) & 32'hffff;
+    return o;
   endfunction
 
-  task automatic compare_registers(string when);
+  // A removed channel whose last window with signal ended locked must report the loss at the end of
+  // its first window wholly without signal.
+  function automatic void window_ended(int k, dump_t d, outcome_t o);
+    real cn0 = real'(o.cn0) / 256.0;
+    real error = (cn0 > SetCn0[k]) ? cn0 - SetCn0[k] : SetCn0[k] - cn0;
+    bit  with_signal = !Removed[k] || removed_at < 0 || tracks[k].window_start < removed_at;
+    tracks[k].windows++;
+    if (o.estimate) tracks[k].estimates++;
+    $display(
+        "[cycle %0d] channel %0d window %0d to %0d: C/N0 %.2f dB-Hz, set %.1f, signal %0d, PLI %0d, estimate %0d, locked %0d",
+        cycle, chans[k].channel, tracks[k].window_start, d.index, cn0, SetCn0[k], with_signal, o.pli, o.estimate,
+        o.locked);
+    if (with_signal) begin
+      if (error > tracks[k].worst_error) tracks[k].worst_error = error;
+      if (o.locked) windows_locked++;
+      tracks[k].locked_with_signal = o.locked;
+    end else if (!tracks[k].clear_checked) begin
+      tracks[k].clear_checked = 1'b1;
+      tracks[k].loss_index = longint'(d.index);
+      if (tracks[k].locked_with_signal) begin
+        check(o.locked == 0 && o.loss == 1, $sformatf(
+              "channel %0d: first window without signal (%0d to %0d) ended locked %0d loss %0d",
+              chans[k].channel,
+              tracks[k].window_start,
+              d.index,
+              o.locked,
+              o.loss
+              ));
+        losses_checked++;
+      end
+    end
+    tracks[k].window_start = longint'(d.index);
+  endfunction
+
+  // Every dump record in host memory equals the lane model's dump and goes through the lock reference.
+  task automatic read_dump_ring();
+    logic [31:0] wr_ptr;
     logic [31:0] data;
-    logic [31:0] locked_map = '0;
-    logic [31:0] loss_map = '0;
+    rd(ring_reg(0, 32'h14), wr_ptr);
+    rd(ring_reg(0, 32'h1C), data);
+    check(data == 0, $sformatf("dump ring dropped %0d records", data));
+    for (longint offset = 64 * longint'(dumps_read); offset < longint'(wr_ptr); offset += 64) begin
+      record_t r;
+      dump_t d;
+      bit [15:0] seq;
+      outcome_t o;
+      int k;
+      for (int beat = 0; beat < RecordBeats; beat++) r[beat] = u_mem.read_beat(DumpRingBase + offset + 16 * beat);
+      d = decode_dump(r, seq);
+      check(r[0][7:0] == 8'h01 && seq == 16'(dumps_read), $sformatf(
+            "dump record %0d: type %h sequence %0d", dumps_read, r[0][7:0], seq));
+      check(model_dumps.exists(dump_key(int'(d.channel), longint'(d.index))), $sformatf(
+            "dump record %0d not in the lane model: %s", dumps_read, dump_text(d)));
+      d.code_epoch = model_dumps[dump_key(int'(d.channel), longint'(d.index))].code_epoch;
+      check(same_dump(d, model_dumps[dump_key(int'(d.channel), longint'(d.index))]), $sformatf(
+            "dump record %0d: %s, model %s",
+            dumps_read,
+            dump_text(
+                d
+            ),
+            dump_text(
+                model_dumps[dump_key(int'(d.channel), longint'(d.index))]
+            )
+            ));
+      o = reference_dump(d);
+      k = int'(d.channel);
+      check(k < Signals, $sformatf("dump of channel %0d", k));
+      if (o.restart) begin
+        tracks[k].restart_index = longint'(d.index);
+        tracks[k].window_start  = longint'(d.index);
+      end
+      if (o.window_end) window_ended(k, d, o);
+      if (o.record) begin
+        logic [63:0] words[4];
+        for (int w = 0; w < 4; w++) words[w] = 64'(o.words[w]);
+        want_records.push_back(words);
+      end
+      dumps_read++;
+    end
+  endtask
+
+  // ==========================================================================
+  // REGISTERS AGAINST THE REFERENCE
+  // ==========================================================================
+  int unsigned polls;
+
+  task automatic compare_register(logic [31:0] offset, logic [31:0] mask, string what);
+    logic [31:0] data;
+    longint want = nen_model_lock_register(lock_ref, int'(offset));
+    check(want >= 0, $sformatf("no reference value for offset %h", offset));
+    rd(TrackBlock + offset, data);
+    check((data & mask) == (32'(want) & mask), $sformatf("%s: %h, reference %h", what, data, 32'(want)));
+    if (mask[2] == 1'b0 && data[2] != want[2]) begin
+      status_estimate_differences++;
+      $display("[cycle %0d] %s: estimate-present bit %0d, reference %0d", cycle, what, data[2], want[2]);
+    end
+  endtask
+
+  task automatic compare_registers();
     for (int k = 0; k < Signals; k++) begin
       int c = chans[k].channel;
-      rd(TrackBlock + TrackChanEstimate + 4 * c, data);
-      check(data == 32'(lock_top_status(c, 0)), $sformatf(
-            "%s: channel %0d estimate %h, model %h", when, c, data, lock_top_status(c, 0)));
-      rd(TrackBlock + TrackChanStatus + 4 * c, data);
-      check(data == 32'(lock_top_status(c, 1)), $sformatf(
-            "%s: channel %0d status %h, model %h", when, c, data, lock_top_status(c, 1)));
-      if (data[2] && data[15:8] != 8'(chans[k].windows)) begin
-        real cn0 = real'(lock_top_status(c, 0) & 32'hffff) / 256.0;
-        real error = (cn0 > SetCn0[k]) ? cn0 - SetCn0[k] : SetCn0[k] - cn0;
-        chans[k].windows = int'(data[15:8]);
-        if (!signal_gone) begin
-          if (error > worst_error[k]) worst_error[k] = error;
-          check(error <= cn0_tolerance(Window), $sformatf(
-                "%s: channel %0d C/N0 %.2f dB-Hz against %.1f set", when, c, cn0, SetCn0[k]));
-          if (data[0]) locked_windows++;
-        end
-        $display("[cycle %0d] %s: channel %0d window %0d C/N0 %.2f dB-Hz (set %.1f) PLI %0d locked %0d", cycle, when,
-                 c, data[15:8], cn0, signal_gone ? 0.0 : SetCn0[k], $signed(lock_top_status(c, 0) >>> 16), data[0]);
-      end
-      locked_map[c] = lock_top_status(c, 2) != 0;
-      loss_map[c] = lock_top_status(c, 3) != 0;
+      compare_register(TrackChanEstimate + 4 * c, '1, $sformatf("channel %0d estimate", c));
+      compare_register(TrackChanStatus + 4 * c, ~32'h4, $sformatf("channel %0d status", c));
     end
-    rd(TrackBlock + TrackLocked, data);
-    check(data == locked_map, $sformatf("%s: locked map %h, model %h", when, data, locked_map));
-    rd(TrackBlock + TrackLossStatus, data);
-    check(data == loss_map, $sformatf("%s: loss status %h, model %h", when, data, loss_map));
-    check(irq[IrqTrack] == (loss_map != 0), $sformatf("%s: tracking interrupt %0d with loss status %h", when,
-                                                      irq[IrqTrack], loss_map));
+    compare_register(TrackLocked, '1, "locked map");
+    compare_register(TrackSynced, '1, "synced map");
+    compare_register(TrackLossStatus, '1, "loss status");
+    compare_register(TrackSyncStatus, '1, "sync status");
+    compare_register(TrackSlipStatus, '1, "slip status");
+    compare_register(TrackIntPending, '1, "tracking pending");
+    check(irq[IrqTrack] == (nen_model_lock_register(lock_ref, int'(TrackIntPending)) != 0), $sformatf(
+          "tracking interrupt %0d", irq[IrqTrack]));
     polls++;
   endtask
 
-  // Every data-bit record in host memory equals the model's, and the extracted bits of the data
+  // Every data-bit record in host memory equals the reference's, and the extracted bits of the data
   // signal equal the generated bits up to the Costas sign.
   int unsigned records_read;
   int unsigned data_bits;
@@ -311,17 +443,16 @@ module tb_top_lock;
       logic [63:0] got[4];
       for (int beat = 0; beat < RecordBeats; beat++) r[beat] = u_mem.read_beat(BitsRingBase + offset + 16 * beat);
       for (int beat = 0; beat < 2; beat++) begin
-        got[2*beat] = r[beat][63:0];
+        got[2*beat]   = r[beat][63:0];
         got[2*beat+1] = r[beat][127:64];
       end
       check(r[2] == '0 && r[3] == '0, $sformatf("bits record %0d: beats 2 and 3 not zero", records_read));
-      check(r[0][31:16] == 16'(records_read), $sformatf("bits record %0d has sequence %0d", records_read,
-                                                        r[0][31:16]));
-      check(records_read < want_records.size(), $sformatf("bits record %0d not in the model", records_read));
+      check(r[0][31:16] == 16'(records_read), $sformatf("bits record %0d has sequence %0d", records_read, r[0][31:16]));
+      check(records_read < want_records.size(), $sformatf("bits record %0d not in the reference", records_read));
       got[0][31:16] = '0;
       for (int w = 0; w < 4; w++) begin
         check(got[w] == want_records[records_read][w], $sformatf(
-              "bits record %0d word %0d: %h, model %h", records_read, w, got[w], want_records[records_read][w]));
+              "bits record %0d word %0d: %h, reference %h", records_read, w, got[w], want_records[records_read][w]));
       end
       if (long_run && int'(got[0][15:8]) == chans[DataSignal].channel) begin
         int count = int'(got[0][55:48]);
@@ -329,11 +460,11 @@ module tb_top_lock;
           longint bit_edge = longint'(got[1]) + longint'(j) * BitPeriod * DumpSpacing;
           real chips = nen_gen_dpi_code_phase(u_rf0.generator, DataSignal, bit_edge + DumpSpacing / 2);
           int bit_index = int'($floor(chips / 1023.0)) / int'(BitPeriod);
-          int sent = (DataBits[bit_index % DataBits.len()] == "1") ? 1 : 0;
+          int sent = (DataBits[bit_index%DataBits.len()] == "1") ? 1 : 0;
           int sign = (int'(got[2][j]) == sent) ? 1 : -1;
           if (data_sign == 0) data_sign = sign;
-          check(sign == data_sign, $sformatf("data bit %0d at %0d: extracted %0d, sent %0d", j, bit_edge, got[2][j],
-                                             sent));
+          check(sign == data_sign, $sformatf(
+                "data bit %0d at %0d: extracted %0d, sent %0d", j, bit_edge, got[2][j], sent));
           data_bits++;
         end
       end
@@ -342,29 +473,295 @@ module tb_top_lock;
   endtask
 
   // ==========================================================================
+  // SIGNAL REMOVAL
+  // ==========================================================================
+  // The removed signals leave on a sample just ahead of the end of their first window, found from the
+  // generator's code phase at the restart dump. From there the band carries the same noise and the
+  // other signals, from a second generator advanced to the same sample.
+  string band0_args;
+  string removed_args;
+
+  function automatic longint window_boundary(int k);
+    longint first = tracks[k].restart_index;
+    real chips = nen_gen_dpi_code_phase(u_rf0.generator, k, first);
+    real rate = (nen_gen_dpi_code_phase(u_rf0.generator, k, first + DumpSpacing) - chips) / real'(DumpSpacing);
+    real epoch = $floor(chips / 1023.0 + 0.5) + real'(1 << Window);
+    return first + longint'($floor((epoch * 1023.0 - chips) / rate));
+  endfunction
+
+  task automatic remove_signals(longint at);
+    chandle second = nen_gen_dpi_open(removed_args);
+    check(second != null, "generator without the removed signals");
+    while (u_rf0.index < at - 3000) @(posedge clk);
+    check(longint'(u_rf0.buffer.size()) < at, $sformatf(
+          "band 0 has taken %0d samples, removal at %0d", u_rf0.buffer.size(), at));
+    while (longint'(u_rf0.buffer.size()) < at) u_rf0.push(nen_gen_dpi_next(u_rf0.generator));
+    for (longint n = 0; n < at; n++) void'(nen_gen_dpi_next(second));
+    u_rf0.generator = second;
+    removed_at = at;
+    $display("[cycle %0d] signals removed from band-0 index %0d", cycle, at);
+  endtask
+
+
+  // ==========================================================================
+  // C/N0 OF THE MODEL CHAIN OVER FULL WINDOWS
+  // ==========================================================================
+  // The generator, front-end, lane, loop and lock models that top_lock checks the RTL against, run on
+  // their own for the windows the C/N0 limit is stated for, which the RTL run cannot reach. Five
+  // signals are tracked at 1 ms with windows of 4,096 dumps and five at 20 ms with windows of 512.
+  localparam int unsigned ChainSignals = 10;
+  localparam real ChainCn0[ChainSignals] = '{30.0, 35.0, 40.0, 45.0, 50.0, 30.0, 35.0, 40.0, 45.0, 50.0};
+  localparam real ChainDoppler[ChainSignals] = '{
+      -2500.0,
+      -1200.0,
+      300.0,
+      1700.0,
+      2900.0,
+      -3100.0,
+      -700.0,
+      900.0,
+      2200.0,
+      3600.0
+  };
+  localparam int ChainStages[ChainSignals][2] = '{
+      '{2, 6},
+      '{3, 7},
+      '{4, 8},
+      '{5, 9},
+      '{1, 9},
+      '{2, 10},
+      '{1, 8},
+      '{2, 9},
+      '{3, 10},
+      '{2, 3}
+  };
+  localparam int ChainPeriods[ChainSignals] = '{1, 1, 1, 1, 1, 20, 20, 20, 20, 20};
+  localparam int ChainWindow[ChainSignals] = '{12, 12, 12, 12, 12, 9, 9, 9, 9, 9};
+  localparam real Cn0Limit = 1.0;  // dB, lock chapter
+  localparam longint ChainStep = 2048;
+
+  // third-order PLL of the given bandwidth and the 1 Hz DLL, as make_coef
+  function automatic loop_coef_t chain_coef(real integration, real pll_hz);
+    loop_coef_t coef = make_coef(1575.42e6, integration);
+    real w = pll_hz / 0.7845;
+    coef.pll_prop = make_gain(2.4 * w / SampleRate, 64);
+    coef.pll_vel  = make_gain(1.1 * w * w * integration / SampleRate, 64);
+    coef.pll_acc  = make_gain(w * w * w * integration * integration / SampleRate, 64);
+    return coef;
+  endfunction
+
+  task automatic chain_run();
+    string args = "--seed 71 --ppm 100";
+    real fs = SampleRate * (1.0 + 100.0e-6);
+    chandle gen;
+    chandle fe = nen_model_fe_new();
+    chandle ring = nen_model_ring_new();
+    chandle loop = nen_model_loop_new();
+    chandle lock = nen_model_lock_new();
+    chandle model[ChainSignals];
+    fe_cfg_t fe_cfg = '0;
+    block_flags_t flags_now = '0;
+    int windows[ChainSignals];
+    int locked[ChainSignals];
+    real worst[ChainSignals];
+    real sum[ChainSignals];
+    real sum_square[ChainSignals];
+    real prompt_power[ChainSignals];
+    real noise_power[ChainSignals];
+    longint window_first[ChainSignals];
+    int window_dumps[ChainSignals];
+    int outside = 0;
+    longint index = 0;
+    int waiting = ChainSignals;
+
+    for (int k = 0; k < ChainSignals; k++) begin
+      args = {
+        args, $sformatf(" --ca prn=%0d,cn0=%.1f,dopp=%.1f,code=%.1f", k + 1, ChainCn0[k], ChainDoppler[k], CodeAtZero)
+      };
+    end
+    gen = nen_gen_dpi_open(args);
+    check(gen != null, "chain generator");
+    fe_cfg.gain = 8'd32;
+    model_fe_commit(fe, fe_cfg);
+    for (int k = 0; k < ChainSignals; k++) begin
+      chan_cfg_t cfg = truth_cfg(
+          gen,
+          k,
+          0,
+          fs,
+          ChainDoppler[k],
+          1575.42e6,
+          ca_code(
+              ChainStages[k][0], ChainStages[k][1]
+          ),
+          ModeScalar,
+          ChainPeriods[k],
+          StartBlock
+      );
+      loop_coef_t coef = (ChainPeriods[k] == 1) ? make_coef(1575.42e6, 1.0e-3) : chain_coef(20.0e-3, 5.0);
+      model[k] = nen_model_chan_new(k);
+      check(model_chan_start(model[k], cfg) == 0, "chain model start");
+      nen_model_chan_set_generation(model[k], 1);
+      model_loop_coef(loop, k, coef);
+      nen_model_loop_commit(loop, k, 1);
+      nen_model_lock_channel(lock, k, 0, ChainWindow[k]);
+      windows[k] = 0;
+      locked[k] = 0;
+      worst[k] = 0.0;
+      sum[k] = 0.0;
+      sum_square[k] = 0.0;
+      prompt_power[k] = 0.0;
+      noise_power[k] = 0.0;
+      window_dumps[k] = 0;
+    end
+
+    while (waiting > 0) begin
+      longint upto = index + ChainStep;
+      longint popped;
+      byte unsigned sample;
+      int fe_flags;
+      if ((index / ChainStep) % 24_000 == 0) $display("C/N0 chain: sample %0d", index);
+      for (; index < upto; index++) begin
+        byte unsigned s = nen_gen_dpi_next(gen);
+        void'(nen_model_fe_entry(fe, index, 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
+        while (nen_model_fe_pop(
+            fe, popped, sample, fe_flags
+        ) != 0) begin
+          nen_model_ring_write(ring, popped, sample);
+          flags_now.gap |= fe_flags[0];
+          flags_now.overflow |= fe_flags[1];
+          flags_now.blanked |= fe_flags[2];
+          if (popped % 512 == 511) begin
+            nen_model_ring_flags(ring, popped / 512, int'(flags_now.gap), int'(flags_now.overflow), 0,
+                                 int'(flags_now.blanked), 0);
+            flags_now = '0;
+          end
+        end
+      end
+      for (int k = 0; k < ChainSignals; k++) begin
+        int r;
+        dump_t d;
+        loop_update_t u;
+        outcome_t o;
+        forever begin
+          r = nen_model_chan_run(model[k], ring, upto - 1024);
+          check(r >= 0, $sformatf("chain channel %0d: model run failed", k));
+          while (model_dump_pop(
+              model[k], d
+          )) begin
+            int word;
+            check(model_loop_dump(loop, d, u) == 1, $sformatf("chain channel %0d: no model update", k));
+            void'(nen_model_chan_update(
+                model[k], int'(u.generation), int'(u.carr_correction), longint'(signed'(u.code_correction))
+            ));
+            word = nen_model_lock_dump(
+                lock,
+                k,
+                int'(d.generation),
+                longint'(d.index),
+                int'(d.code_epoch),
+                1,
+                int'(d.acc[TapPrompt].i),
+                int'(d.acc[TapPrompt].q),
+                int'(d.acc[TapNoise].i),
+                int'(d.acc[TapNoise].q),
+                o.pli,
+                o.words[0],
+                o.words[1],
+                o.words[2],
+                o.words[3]
+            );
+            if (word[0]) begin
+              window_first[k] = longint'(d.index);
+            end else begin
+              prompt_power[k] += real'(d.acc[TapPrompt].i) ** 2 + real'(d.acc[TapPrompt].q) ** 2;
+              noise_power[k] += real'(d.acc[TapNoise].i) ** 2 + real'(d.acc[TapNoise].q) ** 2;
+              window_dumps[k]++;
+            end
+            // The same window in floating point, to tell the estimator's arithmetic from the chain.
+            if (word[1]) begin
+              real cn0 = real'((word >> 16) & 32'hffff) / 256.0;
+              real error = cn0 - ChainCn0[k];
+              real size = (error < 0.0) ? -error : error;
+              real seconds = real'(longint'(d.index) - window_first[k]) / SampleRate / real'(window_dumps[k]);
+              real float_cn0 = 10.0 * $log10((prompt_power[k] - noise_power[k]) / noise_power[k] / seconds);
+              windows[k]++;
+              if (word[3]) locked[k]++;
+              if (size > worst[k]) worst[k] = size;
+              sum[k] += error;
+              sum_square[k] += error * error;
+              if (windows[k] == 1) waiting--;
+              $display(
+                  "chain channel %0d (%0d ms, 2^%0d dumps) window %0d ending at %0d: C/N0 %.2f dB-Hz (float %.2f), set %.1f, PLI %0d, locked %0d",
+                  k, ChainPeriods[k], ChainWindow[k], windows[k], d.index, cn0, float_cn0, ChainCn0[k], o.pli, word[3]);
+              checks++;
+              if (size > Cn0Limit) outside++;
+              window_first[k] = longint'(d.index);
+              prompt_power[k] = 0.0;
+              noise_power[k]  = 0.0;
+              window_dumps[k] = 0;
+            end
+          end
+          if (r != RunWait) break;
+        end
+      end
+    end
+
+    for (int k = 0; k < ChainSignals; k++) begin
+      $display(
+          "C/N0 chain %.1f dB-Hz at %0d ms: %0d windows of %0d dumps, %0d locked, mean error %.2f dB, worst %.2f dB (limit %.1f dB)",
+          ChainCn0[k], ChainPeriods[k], windows[k], 1 << ChainWindow[k], locked[k], sum[k] / windows[k], worst[k],
+          Cn0Limit);
+    end
+    $display("C/N0 chain: %0d samples, %0d windows outside %.1f dB", index, outside, Cn0Limit);
+    check(outside == 0, $sformatf("%0d windows of the model chain outside %.1f dB of the set C/N0", outside, Cn0Limit));
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
+  function automatic string signal_args(bit remove);
+    string args = "--seed 61 --ppm 100";
+    for (int k = 0; k < Signals; k++) begin
+      real cn0 = (remove && Removed[k]) ? -200.0 : SetCn0[k];
+      args = {
+        args,
+        $sformatf(
+            " --ca prn=%0d,cn0=%.1f,dopp=%.1f,code=%.1f",
+            Prn[k],
+            cn0,
+            Doppler[k],
+            (long_run && k == DataSignal) ? DataCodeAtZero : CodeAtZero
+        )
+      };
+      if (long_run && k == DataSignal) args = {args, ",bits=", DataBits};
+    end
+    return args;
+  endfunction
 
   initial begin
-    string args;
     logic [31:0] data;
     longint block;
     longint poll_at;
+    longint remove_at;
     fe_cfg_t fe_cfg;
-    real fs = SampleRate * (1.0 + 100.0e-6);
-    chandle quiet;
+    real fs;
+    bit done;
+
+    if ($test$plusargs("cn0_model")) begin
+      chain_run();
+      check(checks > 0, "no checks ran");
+      $display("PASS");
+      $finish;
+    end
 
     #1ps rst_n = 1'b0;
-    args = "--seed 61 --ppm 100";
-    for (int k = 0; k < Signals; k++) begin
-      args = {args, $sformatf(" --ca prn=%0d,cn0=%.1f,dopp=%.1f,code=%.1f", Prn[k], SetCn0[k], Doppler[k],
-                              (long_run && k == DataSignal) ? DataCodeAtZero : CodeAtZero)};
-      if (long_run && k == DataSignal) args = {args, ",bits=", DataBits};
-    end
-    check(u_rf0.use_generator(args) == 0, "band 0 generator");
+    remove_at = -1;
+    fs = SampleRate * (1.0 + 100.0e-6);
+    band0_args = signal_args(1'b0);
+    removed_args = signal_args(1'b1);
+    check(u_rf0.use_generator(band0_args) == 0, "band 0 generator");
     check(u_rf1.use_generator("--seed 62 --ppm -100") == 0, "band 1 generator");
-    quiet = nen_gen_dpi_open("--seed 63 --ppm 100");
-    check(quiet != null, "noise generator");
 
     fe_cfg = '0;
     fe_cfg.gain = 8'd32;
@@ -372,20 +769,33 @@ module tb_top_lock;
     ring_model = nen_model_ring_new();
     model_fe_commit(fe_model, fe_cfg);
     loop_model = nen_model_loop_new();
-    lock_top_reset();
-    lock_top_cfg(PliThreshold, CnThreshold, 1, 1, 1, RecordBits);
+    lock_ref   = nen_model_lock_new();
+    nen_model_lock_set(lock_ref, CnThreshold, PliThreshold, int'(SyncCtrl[7:0]), int'(SyncCtrl[15:8]),
+                       int'(SyncCtrl[17:16]), RecordBits);
 
     for (int k = 0; k < Signals; k++) begin
       chans[k].channel = k;
-      chans[k].cfg = truth_cfg(u_rf0.generator, k, 0, fs, Doppler[k], 1575.42e6,
-                               ca_code(PrnStages[k][0], PrnStages[k][1]), ModeScalar, 1, StartBlock);
+      chans[k].cfg = truth_cfg(
+          u_rf0.generator,
+          k,
+          0,
+          fs,
+          Doppler[k],
+          1575.42e6,
+          ca_code(
+              PrnStages[k][0], PrnStages[k][1]
+          ),
+          ModeScalar,
+          1,
+          StartBlock
+      );
       chans[k].coef = make_coef(1575.42e6, 1.0e-3);
       chans[k].model = nen_model_chan_new(k);
       check(model_chan_start(chans[k].model, chans[k].cfg) == 0, "model start");
       nen_model_chan_set_generation(chans[k].model, 1);
       model_loop_coef(loop_model, k, chans[k].coef);
       nen_model_loop_commit(loop_model, k, 1);
-      lock_top_channel(k, BitPeriod, Window);
+      nen_model_lock_channel(lock_ref, k, BitPeriod, Window);
     end
 
     repeat (20) @(posedge clk);
@@ -396,14 +806,15 @@ module tb_top_lock;
     ring_setup(0, DumpRingBase, DumpRingLog2);
     ring_setup(3, BitsRingBase, BitsRingLog2);
     wr(TrackBlock + TrackLockThreshold, {16'(PliThreshold), 16'(CnThreshold)});
-    wr(TrackBlock + TrackSyncCtrl, 32'h0001_0101);
+    wr(TrackBlock + TrackSyncCtrl, SyncCtrl);
     wr(TrackBlock + TrackRecordBits, RecordBits);
     wr(TrackBlock + TrackLossEnable, 32'h1F);
+    nen_model_lock_write(lock_ref, int'(TrackLossEnable), 32'h1F);
     foreach (chans[k]) begin
       wr(TrackBlock + TrackChanCfg + 4 * chans[k].channel, {20'b0, 4'(Window), 3'b0, 5'(BitPeriod)});
       rd(TrackBlock + TrackChanCfg + 4 * chans[k].channel, data);
-      check(data == {20'b0, 4'(Window), 3'b0, 5'(BitPeriod)}, $sformatf("channel %0d lock settings read %h",
-                                                                       chans[k].channel, data));
+      check(data == {20'b0, 4'(Window), 3'b0, 5'(BitPeriod)}, $sformatf(
+            "channel %0d lock settings read %h", chans[k].channel, data));
       write_coef(chans[k].channel, chans[k].coef);
       stage_channel(chans[k].cfg);
       commit_channel(chans[k].channel, CommitStart, 1);
@@ -421,50 +832,64 @@ module tb_top_lock;
     // The registers are read 8,000 samples after each dump, when the lock unit has taken every dump
     // before and the next one is far off. The models run to the middle of that gap.
     poll_at = StartBlock * 512 + 600 + PollDelay;
-    forever begin
+    done = 1'b0;
+    while (!done) begin
+      if (remove_at >= 0 && removed_at < 0 && remove_at - 3000 < poll_at) remove_signals(remove_at);
       while (u_rf0.index < poll_at) @(posedge clk);
       published_block(0, block);
       run_models(poll_at - PollDelay / 2);
-      compare_registers(signal_gone ? "without signal" : "with signal");
+      read_dump_ring();
+      compare_registers();
       read_bits_ring();
 
-      // The signal leaves after the first window: the generator goes on with noise alone.
-      if (!signal_gone && chans[Signals - 1].windows >= 1 && !long_run) begin
-        u_rf0.generator = quiet;
-        signal_gone = 1'b1;
-        removed_at = u_rf0.index;
-        $display("[cycle %0d] signal removed at band-0 index %0d", cycle, removed_at);
+      if (!long_run && remove_at < 0 && tracks[3].windows == 0 && tracks[4].windows == 0 &&
+          tracks[3].restart_index > 0 && tracks[4].restart_index > 0) begin
+        remove_at = window_boundary(3);
+        if (window_boundary(4) < remove_at) remove_at = window_boundary(4);
+        remove_at -= RemoveAhead;
+        $display("[cycle %0d] removal planned at band-0 index %0d", cycle, remove_at);
       end
-      if (signal_gone && u_rf0.index >= removed_at + 2 * DumpSpacing - 1000) break;
-      if (long_run && data_bits >= DataRecords * RecordBits) break;
+      if (long_run) done = data_bits >= DataRecords * RecordBits;
+      else done = tracks[3].clear_checked && tracks[4].clear_checked;
       poll_at += DumpSpacing;
     end
 
     // RESULTS
-    check(locked_windows > 0, "no window ended locked with the signal present");
+    check(windows_locked > 0, "no window ended locked with the signal present");
     foreach (chans[k]) begin
-      if (!long_run && lock_top_status(chans[k].channel, 3) != 0) losses++;
-      check(chans[k].dumps >= 3, $sformatf("channel %0d: only %0d dumps", chans[k].channel, chans[k].dumps));
+      check(tracks[k].windows >= 1, $sformatf("channel %0d: no window ended", chans[k].channel));
+      if (!long_run && Removed[k]) begin
+        check(tracks[k].clear_checked, $sformatf("channel %0d: no window without signal", chans[k].channel));
+      end
     end
-    if (!long_run) begin
-      check(losses > 0, "no channel lost lock after the signal was removed");
+    if (long_run) begin
+      check(data_bits >= DataRecords * RecordBits, $sformatf("%0d data bits extracted", data_bits));
+    end else begin
+      check(losses_checked > 0, "no removed channel was locked before the removal");
       rd(TrackBlock + TrackIntPending, data);
       check(data[1] == 1'b1, $sformatf("tracking pending %h, loss expected", data));
-    end else begin
-      check(data_bits >= DataRecords * RecordBits, $sformatf("%0d data bits extracted", data_bits));
     end
-    rd(ring_reg(0, 32'h1C), data);
-    check(data == 0, $sformatf("dump ring dropped %0d records", data));
-    check(records_read == want_records.size(), $sformatf("%0d bits records in host memory, model %0d",
-                                                         records_read, want_records.size()));
+    check(records_read == want_records.size(), $sformatf(
+          "%0d bits records in host memory, reference %0d", records_read, want_records.size()));
     foreach (chans[k]) begin
-      $display("channel %0d at %.1f dB-Hz: %0d dumps, %0d windows, worst C/N0 error %.2f dB (tolerance %.1f dB)",
-               chans[k].channel, SetCn0[k], chans[k].dumps, chans[k].windows, worst_error[k],
-               cn0_tolerance(Window));
+      $display("channel %0d at %.1f dB-Hz: %0d dumps, %0d windows (%0d with an estimate), worst C/N0 error %.2f dB",
+               chans[k].channel, SetCn0[k], chans[k].dumps, tracks[k].windows, tracks[k].estimates,
+               tracks[k].worst_error);
+      if (!long_run && Removed[k]) begin
+        $display(
+            "channel %0d: locked before the removal %0d, first window without signal ends at %0d, %0d samples after the removal at %0d",
+            chans[k].channel, tracks[k].locked_with_signal, tracks[k].loss_index, tracks[k].loss_index - removed_at,
+            removed_at);
+      end
     end
-    $display("%0d polls, %0d windows locked with signal, %0d losses, %0d bits records, %0d data bits", polls,
-             locked_windows, losses, records_read, data_bits);
+    $display(
+        "%0d polls, %0d dump records, %0d windows locked with signal, %0d losses checked, %0d bits records, %0d data bits",
+        polls, dumps_read, windows_locked, losses_checked, records_read, data_bits);
     $display("%0d checks, %0d cycles", checks, cycle);
+    check(status_estimate_differences == 0, $sformatf(
+          "%0d channel status reads differ from the reference in the estimate-present bit only",
+          status_estimate_differences
+          ));
     check(checks > 0, "no checks ran");
     $display("PASS");
     $finish;
