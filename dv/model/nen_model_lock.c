@@ -66,7 +66,7 @@ struct nen_lock_model {
   uint32_t slip[3], slip_enable[3];
 };
 
-// ARITHMETIC
+/* ARITHMETIC */
 unsigned nen_lock_bitlen(uint64_t x) {
   unsigned n = 0;
   while (x) {
@@ -115,7 +115,7 @@ int16_t nen_lock_pli(int64_t difference, int64_t power) {
   return (int16_t)(difference < 0 ? -value : value);
 }
 
-// MODEL
+/* MODEL */
 nen_lock_model_t *nen_lock_new(void) {
   nen_lock_model_t *m = (nen_lock_model_t *)calloc(1, sizeof *m);
   nen_lock_reset(m);
@@ -159,8 +159,7 @@ static void restart(nen_lock_model_t *m, const nen_lock_dump_t *d, int neg, int 
   memset(&m->status[d->channel], 0, sizeof m->status[d->channel]);
 }
 
-static void send_record(const nen_lock_model_t *m, const channel_state_t *s, const nen_lock_dump_t *d, unsigned P,
-                        nen_lock_outcome_t *out) {
+static void send_record(const channel_state_t *s, const nen_lock_dump_t *d, unsigned P, nen_lock_outcome_t *out) {
   uint64_t head = 0x07;
   head |= (uint64_t)(d->channel & 0xff) << 8;
   head |= (uint64_t)(s->valid & 1) << 32;
@@ -177,7 +176,6 @@ static void send_record(const nen_lock_model_t *m, const channel_state_t *s, con
   out->words[1] = s->first_edge;
   out->words[2] = s->bits;
   out->words[3] = (uint64_t)s->first_epoch | (uint64_t)(P & 0x1f) << 32;
-  (void)m;
 }
 
 void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outcome_t *out) {
@@ -201,14 +199,14 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
   memset(out, 0, sizeof *out);
   if (shift < 0) shift = 0;
 
-  // RESTART
+  /* RESTART */
   if (!s->tracked || s->generation != (d->generation & 0xff)) {
     restart(m, d, neg, dom);
     out->restart = 1;
     return;
   }
 
-  // TERMS
+  /* TERMS */
   i = d->prompt_i >> shift;
   q = d->prompt_q >> shift;
   u = d->noise_i >> shift;
@@ -220,13 +218,13 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
 
   ph = (s->phase + 1 >= P) ? 0 : s->phase + 1;
 
-  // SLIP, from the state before the dump
+  /* SLIP, from the state before the dump */
   if (s->synced && P != 0 && ph != s->bit_phase && neg != s->last_neg && dom && s->last_dom) {
     out->slip = 1;
     set_map(m->slip, c);
   }
 
-  // DATA BITS, from the state before the dump
+  /* DATA BITS, from the state before the dump */
   if (s->synced) {
     unsigned closing = (s->bit_phase == 0) ? P - 1 : s->bit_phase - 1;
     if (ph == closing) {
@@ -240,7 +238,7 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
         if (total < 0) s->bits |= 1ull << (s->bit_count & 63);
         s->bit_count++;
         if (s->bit_count >= cfg->record_bits) {
-          send_record(m, s, d, P, out);
+          send_record(s, d, P, out);
           s->bit_count = 0;
           s->bits = 0;
         }
@@ -263,7 +261,7 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
     }
   }
 
-  // HISTOGRAM
+  /* HISTOGRAM */
   if (P != 0 && !s->synced && neg != s->last_neg && ph < NEN_LOCK_BINS && s->bins[ph] != 255) {
     unsigned value = ++s->bins[ph];
     counted = 1;
@@ -286,7 +284,7 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
   }
   out->bit_phase = s->bit_phase;
 
-  // WINDOW
+  /* WINDOW */
   s->sum_power += (uint64_t)shift_signed(p, t);
   s->sum_noise += (uint64_t)shift_signed(n, t);
   s->sum_difference += (uint64_t)shift_signed(diff, t);
@@ -321,7 +319,7 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
   s->last_dom = dom;
 }
 
-// REGISTERS
+/* REGISTERS */
 static uint32_t map_word(const nen_lock_model_t *m, unsigned word, int field) {
   uint32_t value = 0;
   for (unsigned bit = 0; bit < 32; bit++) {
