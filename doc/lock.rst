@@ -554,3 +554,30 @@ of models (IF generator, front-end, lane, loop and lock models) for full windows
    * - C/N0 within 1 dB and bit sync on synthesized dumps
      - ``lock_unit``
      - ``make test``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement, top level
+     - Result
+     - Limit
+   * - ``top_lock``: dump records, windows, register and record checks against the reference
+     - 25 dumps, 10 windows, 388 checks, all equal except ``CHAN_STATUS`` bit 2 in one read (known failure)
+     -
+   * - ``top_lock``: loss of lock after the removal 50 samples before the end of the first window
+     - 50 dB-Hz channel locked, then loss at the end of the next window, 96,060 samples (two dumps) after the
+       removal. The 45 dB-Hz channel's first window read 39.39 dB-Hz, below ``Tc``, so it had no lock to lose.
+     - end of the first window without signal
+   * - ``make top-lock-long``, model chain: C/N0 in the first window of 4,096 dumps at 1 ms, 30 to 50 dB-Hz
+     - 28.93, 30.98, 35.17, 37.52 and 41.72 dB-Hz, so 1.07 to 8.28 dB low. The second windows read 0 to
+       26.20 dB-Hz. A floating-point ratio of the same dumps agrees within 0.07 dB, so the prompt power is lost in
+       tracking and the estimator is not at fault. Fails.
+     - 1 dB
+   * - ``make top-lock-long``, model chain: C/N0 in the first window of 512 dumps at 20 ms, 30 to 50 dB-Hz
+     - 18.57, 24.56, 23.00, 32.79 and 35.75 dB-Hz. Fails.
+     - 1 dB
+   * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
+     - not finished. The run reached about 36 ms of the 80 ms it needs in 85 minutes on a loaded machine (6 to
+       7 us per second) and was stopped. Over those 36 ms the 50 dB-Hz channel was locked in every two-dump
+       window, reading 44.9 to 58.6 dB-Hz.
+     -

@@ -29,7 +29,8 @@ Every unit is built and wired at the top level with no input tied off. RF sample
 front end and the ring, are correlated by the lanes, close scalar loops through the loop engine, and land in host
 memory as dump records that match the C reference model bit for bit (`top_smoke`). An acquisition job pushed
 through the registers captures a band, searches it and writes bin and result records that match the acquisition
-model bit for bit (`top_acq`). Lock state reaches the tracking registers (`top_lock`). Every unit has its own
+model bit for bit (`top_acq`). Lock state, C/N0 and loss of lock in the tracking registers are checked against a lock
+reference written from the lock chapter, fed with the dumps in host memory (`top_lock`). Every unit has its own
 self-checking tests. The top-level tests of commands, time, AXI errors, resets, update latency, the 50 ms run and
 epochs are written but fail, as listed under known issues.
 
@@ -83,7 +84,7 @@ scripts are expected on the path.
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
-| `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync (outside CI) |
+| `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows (outside CI) |
 
 `make test` takes about half an hour on 8 cores, far past the ten-minute aim, mostly in the Verilator builds of the
 eleven top-level tests (each 8 to 18 minutes of C++ compilation when they build side by side).
@@ -122,7 +123,9 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The six tests of the shared top-level bench (`top_cmds`, `top_time`, `top_axi`, `top_reset`, `top_r1`, `top_50ms`) stop about 1 us into the run on the front-end assertion `OneEntryInSlot` of band 1's second notch, so none of their checks has run and commands at the top, PPS and events at the top, AXI errors at the top, resets in mid-traffic at the top, R1 and the 50 ms run have no result. `top_smoke` and `top_notch` do not hit it. The cause is not found.
 - `top_epoch` fails: the gatherer drops two of the first epochs with no reset or commit, so the epoch cases behind it (partial set, overflow during an epoch, band reset with an epoch open, mode switch) are not reached. Record sets used to lose records in `nen_dma` staging, and record ports now wait while their ring's staging area is full, after which the first two sets reach the ring whole.
 - The acquisition decision agreement is 97.9% (424 of 433 trials) against the 98% target, and the run stopped at 433 of the 500 trials. The code spectrum is transformed at unit scale and shifted afterwards, and its rounding spreads the fixed-point peak ratio by 4 to 7% against the float search. Scaling the replica before the transform gave 98.0% in 200 model-only trials and is not made.
-- The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
+- The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain. That check fails: the chain loses prompt power in tracking over seconds, reading 1.1 to 8.3 dB low in the first 4.1 s window at 1 ms, far lower after it, and 10 to 17 dB low at 20 ms, while the estimator agrees with a floating-point ratio of the same dumps.
+- `top_lock` fails on one status bit: `CHAN_STATUS` bit 2 (estimate present) reads 1 after a window that gave no estimate, where the lock reference reads the lock chapter as 0. Every other top-level lock check passes, including the loss of lock at the end of the first window without signal.
+- `make top-lock-long` has not finished: its bit-sync run needs about 80 ms of samples, and at the 6 to 7 us per second seen on a loaded machine it had reached about 36 ms when it was stopped. Bit sync and extracted bits at the top level therefore have no result yet.
 - A restart commit that reaches a lane while it or its slice still holds an epoch from before a band reset (a few hundred cycles after the time loss) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end. With a tone 250 kHz from a C/A carrier the notch costs the prompt 1.2 dB, so `top_notch` places the tone 700 kHz away.
 - `make synth` of the full design with the acquisition, lock and epoch units was not completed, so the full-design figure is from before them. `nen_acq` alone is 378,363 cells with +599.5 ps, and `nen_lock` and `nen_epoch` were not synthesized.
