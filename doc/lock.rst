@@ -577,7 +577,7 @@ of models (IF generator, front-end, lane, loop and lock models) for full windows
      - 18.57, 24.56, 23.00, 32.79 and 35.75 dB-Hz. Fails.
      - 1 dB
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
-     - not finished. The run reached about 36 ms of the 80 ms it needs in 85 minutes on a loaded machine (6 to
-       7 us per second) and was stopped. Over those 36 ms the 50 dB-Hz channel was locked in every two-dump
-       window, reading 44.9 to 58.6 dB-Hz.
+     - passed with the bench as it stood before the lock reference (checked against the unit testbench's model):
+       80 ms of samples, 5 data-bit records bit-exact, 3 extracted bits equal to the generated bits, 2,621 checks,
+       in 2 hours 3 minutes (10.9 us per second). The bench with the reference has not been run to the end.
      -

@@ -125,7 +125,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The acquisition decision agreement is 97.9% (424 of 433 trials) against the 98% target, and the run stopped at 433 of the 500 trials. The code spectrum is transformed at unit scale and shifted afterwards, and its rounding spreads the fixed-point peak ratio by 4 to 7% against the float search. Scaling the replica before the transform gave 98.0% in 200 model-only trials and is not made.
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain. That check fails: the chain loses prompt power in tracking over seconds, reading 1.1 to 8.3 dB low in the first 4.1 s window at 1 ms, far lower after it, and 10 to 17 dB low at 20 ms, while the estimator agrees with a floating-point ratio of the same dumps.
 - `top_lock` fails on one status bit: `CHAN_STATUS` bit 2 (estimate present) reads 1 after a window that gave no estimate, where the lock reference reads the lock chapter as 0. Every other top-level lock check passes, including the loss of lock at the end of the first window without signal.
-- `make top-lock-long` has not finished: its bit-sync run needs about 80 ms of samples, and at the 6 to 7 us per second seen on a loaded machine it had reached about 36 ms when it was stopped. Bit sync and extracted bits at the top level therefore have no result yet.
+- `make top-lock-long`: its bit-sync run passed (80 ms, 3 extracted bits equal to the generated bits, records bit-exact) with the bench as it stood before the lock reference, taking 2 hours at 10.9 us per second. With the reference it has not been run to the end.
 - A restart commit that reaches a lane while it or its slice still holds an epoch from before a band reset (a few hundred cycles after the time loss) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end. With a tone 250 kHz from a C/A carrier the notch costs the prompt 1.2 dB, so `top_notch` places the tone 700 kHz away.
 - `make synth` of the full design with the acquisition, lock and epoch units was not completed, so the full-design figure is from before them. `nen_acq` alone is 378,363 cells with +599.5 ps, and `nen_lock` and `nen_epoch` were not synthesized.
