@@ -133,7 +133,11 @@ Unit tests
      - The same bench with the tone 250 kHz from the carrier. Listed as a known failure, because the notch at its
        narrowest setting removes more than 1 dB of the prompt there.
    * - ``top_lock``
-     - Lock state, C/N0 and loss of lock at the top level through the tracking registers.
+     - Five C/A channels from 30 to 50 dB-Hz with windows of two dumps: every dump record in host memory against
+       the lane model, and ``cn0``, ``pli``, lock, loss, bit sync, slips, status, maps, pending bits and data-bit
+       records bit-exact against the lock reference written from the lock chapter, fed with those dumps. The 45 and
+       50 dB-Hz signals leave the band just before the end of their first window, and a channel locked there must
+       report the loss at the end of the next window. Listed as a known failure (the estimate-present status bit).
    * - ``top_epoch``
      - Every record of every epoch set in the measurement ring bit-exact against the C epoch and lane models, with the
        schedule committed before the bands start: epochs 0 and 1 with all 72 channels latched and epochs 2 and 3 with
@@ -167,3 +171,8 @@ These targets measure figures that do not fit the CI time. ``make test`` runs a 
   every result bit-exact against the model and the decision agreement with the NumPy float search.
 * ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
 * ``make top-r1``: 20 ms of the all-channel update latency measurement.
+* ``make top-lock-long``: ``top_lock`` with the 50 dB-Hz signal carrying 50 bit/s data until three data bits are
+  extracted (bit sync, every bit equal to the generated bit, records bit-exact), and beside it the model chain of
+  ``top_lock`` run alone for full windows, with every window's C/N0 within 1 dB of the set value from 30 to
+  50 dB-Hz at 1 ms (4,096 dumps) and 20 ms (512 dumps). The model-chain check fails, and the bit-sync run passed
+  with the bench as it stood before the lock reference (see the lock chapter).

@@ -29,10 +29,11 @@ Every unit is built and wired at the top level with no input tied off. RF sample
 front end and the ring, are correlated by the lanes, close scalar loops through the loop engine, and land in host
 memory as dump records that match the C reference model bit for bit (`top_smoke`). An acquisition job pushed
 through the registers captures a band, searches it and writes bin and result records that match the acquisition
-model bit for bit (`top_acq`). Lock state reaches the tracking registers (`top_lock`). Every unit has its own
+model bit for bit (`top_acq`). Lock state, C/N0 and loss of lock in the tracking registers are checked against a lock
+reference written from the lock chapter, fed with the dumps in host memory (`top_lock`). Every unit has its own
 self-checking tests. Commands at named samples, PPS and events, AXI stalls and an error response, the update latency
 of 72 channels and a 2 ms slice of the all-channel run pass at the top level against the models (`top_cmds`,
-`top_time`, `top_axi`, `top_r1`, `top_50ms`). Tests that still fail are listed under known issues.
+`top_time`, `top_axi`, `top_r1`, `top_50ms`), and so do the epoch record sets of all 72 channels (`top_epoch`). Tests that still fail are listed under known issues.
 
 | Unit | Function | State |
 | --- | --- | --- |
@@ -84,7 +85,7 @@ scripts are expected on the path.
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
-| `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync (outside CI) |
+| `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows (outside CI) |
 
 `make test` takes about half an hour on 8 cores, far past the ten-minute aim, mostly in the Verilator builds of the
 eleven top-level tests (each 8 to 18 minutes of C++ compilation when they build side by side).
@@ -123,7 +124,9 @@ Only `nen_fe` has been laid out.
 Each item is one line with its reason. Tests that fail are listed in `dv/known_failures.txt` with their reasons.
 
 - `top_reset` fails after its core reset: the bench reads `BAND_PUBLISHED` before the first block after the reset is published, so it reads 0 and the new tracks start at block 3, which the model cannot run. Both band resets alone pass with every check.
-- The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. At the top level (`top_lock`) only short windows fit, so C/N0 accuracy and bit sync are checked only in `lock_unit`. `make top-lock-long` (bit sync at the top, about an hour) has not been run.
+- The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain. That check fails: the chain loses prompt power in tracking over seconds, reading 1.1 to 8.3 dB low in the first 4.1 s window at 1 ms, far lower after it, and 10 to 17 dB low at 20 ms, while the estimator agrees with a floating-point ratio of the same dumps.
+- `top_lock` fails on one status bit: `CHAN_STATUS` bit 2 (estimate present) reads 1 after a window that gave no estimate, where the lock reference reads the lock chapter as 0. Every other top-level lock check passes, including the loss of lock at the end of the first window without signal.
+- `make top-lock-long`: its bit-sync run passed (80 ms, 3 extracted bits equal to the generated bits, records bit-exact) with the bench as it stood before the lock reference, taking 2 hours at 10.9 us per second. With the reference it has not been run to the end.
 - A restart commit that reaches a lane after a band's time loss and before the lane has accounted for an epoch from before the reset (a window of a few cycles, since a lane and its slice now hold at most one epoch) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
