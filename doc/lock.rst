@@ -419,8 +419,8 @@ Where this chapter leaves a reading open, the reference takes the following one.
 
 * Bit sync is decided only at a dump that counts a sign change.
 * The ``B`` field of ``CHAN_STATUS`` reads 0 until bit sync is declared.
-* ``CHAN_STATUS`` bit 2 (estimate present) is set when the last window gave an estimate (``E > 0``, ``Sn != 0`` and
-  ``span != 0``). The RTL sets it at every window end, so the two differ after a window without an estimate.
+* ``CHAN_STATUS`` bit 2 is set at the end of the first window after a restart, whether or not that window gave an
+  estimate. A window without one (``E <= 0``, ``Sn = 0`` or ``span = 0``) leaves ``CHAN_ESTIMATE`` at zero.
 
 Loss of lock follows from the window rule. A channel whose last window with signal ended locked reports the loss at
 the end of its first window that lies wholly after the signal is lost, so at most ``2^(k+1)`` integrations after

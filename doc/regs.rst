@@ -930,7 +930,7 @@ symbols are those of the lock detection chapter.
      - ``CHAN_STATUS(c)``
      - ROV
      - 0
-     - 0 locked, 1 bit sync, 2 estimate present, 7:3 ``B``, 15:8 windows since the restart (wraps), 23:16 generation
+     - 0 locked, 1 bit sync, 2 a window completed since the restart (``CHAN_ESTIMATE`` holds its result, zero without an estimate), 7:3 ``B``, 15:8 windows since the restart (wraps), 23:16 generation
 
 Ports
 -----

@@ -301,7 +301,7 @@ void nen_lock_dump(nen_lock_model_t *m, const nen_lock_dump_t *d, nen_lock_outco
     out->locked = out->cn0 >= cfg->cn0_threshold && out->pli >= cfg->pli_threshold;
     out->loss = was_locked && !out->locked;
     st->locked = out->locked;
-    st->estimate = out->estimate;
+    st->estimate = 1;
     st->cn0 = out->cn0;
     st->pli = out->pli;
     st->windows = (st->windows + 1) & 0xff;
