@@ -208,6 +208,10 @@ twiddle multipliers each are pipelined over five stages and carry their own copy
 path runs from ``published_block_i`` to the ring request address, a path from input to output through the capture
 start logic, which the top level drives from the band's registered ``published_block_o``.
 
+These figures were measured before the replica was scaled ahead of the forward transform (see the acquisition
+chapter). That change removed the code-spectrum shifter and added a 16-bit register and a negation in the replica
+path, and the unit has not been synthesized again since.
+
 Cells of one lane
 -----------------
 
