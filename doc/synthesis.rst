@@ -16,7 +16,7 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
 
 .. code-block:: sh
 
-   make synth                                # full design, about 75 min
+   make synth                                # full design, about 170 min
    make synth SYNTH_BLOCKS="nen_fe nen_smem" # chosen unit builds only
    make pnr BLOCK=nen_fe NUM_CORES=4         # one block to routed layout
 
@@ -89,26 +89,33 @@ path of the clock, in picoseconds.
    * - figure
      - value
    * - cells
-     - 807,179
+     - 1,452,013
    * - macros
-     - 43 (9 ``fakeram7_256x256``, 16 ``fakeram_256x64``, 14 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``)
+     - 156 (19 ``fakeram7_256x256``, 78 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 25 ``fakeregfile_128x64``,
+       20 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
    * - flops
-     - 126,662
+     - 219,761
    * - area
-     - 152,030 um2
+     - 331,233 um2
    * - ``clk_i`` setup, WC
-     - 371.2
+     - 147.5
    * - ``clk_i`` hold, BC
      - -1.9
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` setup, WC
      - 16,631.2 each
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` hold, BC
      - 30.8 each
-   * - run time
-     - 73 min (technology mapping in ABC 60 min)
+   * - run time with ``NUM_CORES=2`` on a shared machine
+     - 166 min (technology mapping in ABC 92 min)
 
-The worst setup path of the full design is the sample-index increment in the front-end sequencer of band 1
-(``u_fe.u_seq.out_high_q``), a 32-bit carry chain mapped as a ripple of OR gates. The only unconstrained endpoints
+The run took every unit, the acquisition, lock and epoch units included, as the sources stood before four later
+changes: the front-end sequencer's overflow fills through a delay line, the epoch gatherer's offer hold, the
+acquisition replica scaling and the two register-block masks. From reading them we expect each to change the cell
+count by a few hundred cells at most, and none touches the worst path below, but they have not been synthesized. Before the acquisition, lock and epoch units were wired in, the full design was
+807,179 cells with 43 macros and +371.2 ps.
+
+The worst setup path of the full design runs inside the lock unit, from its ``write_valid_q`` register to bit 209 of
+the state word it writes back (``u_lock.u_core.write_state_q``). The only unconstrained endpoints
 are the first stages of the event synchronizers, left so on purpose by the false path on ``event_i``.
 
 .. list-table:: Unit builds (``make synth SYNTH_BLOCKS=<unit>``)
@@ -321,9 +328,7 @@ Runs not made:
 * ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` (about 104,000 cells) and the full design are past
   40,000 cells and will be laid out at reduced size or unit by unit. The ``nen_fe`` layout predates the normalized
   notch.
-* ``make synth`` of the full design with ``nen_acq``, ``nen_lock`` and ``nen_epoch`` wired in was not completed, so
-  the full-design figures above are from before those units. ``nen_lock`` and ``nen_epoch`` were not synthesized
-  alone.
+* ``make synth`` of ``nen_lock`` and ``nen_epoch`` alone. Both are part of the full design above.
 * ``make synth`` of the unit builds ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``. They are part of the
   full design above but were not run alone.
 * The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output

@@ -110,7 +110,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis, before acquisition, lock and epochs: cells, setup slack at WC | 807,179 cells (43 macros), +371.2 ps | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis: cells, setup slack at WC | 1,452,013 cells (156 macros), +147.5 ps | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed, before the notch change: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
@@ -130,7 +130,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - A restart commit that reaches a lane after a band's time loss and before the lane has accounted for an epoch from before the reset (a window of a few cycles, since a lane and its slice now hold at most one epoch) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
-- `make synth` of the full design with the acquisition, lock and epoch units was not completed, so the full-design figure is from before them. `nen_acq` alone is 378,363 cells with +599.5 ps, and `nen_lock` and `nen_epoch` were not synthesized.
+- The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling and the register masks, which from reading change a few hundred cells at most and have not been synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
