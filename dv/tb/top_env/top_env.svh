@@ -378,12 +378,15 @@
   endfunction
 
   // Start state from the generator's truth at the first sample of the start block. The carrier
-  // and code rates follow the band's sample clock, so a channel on the signal stays on it.
+  // and code rates follow the band's sample clock, so a channel on the signal stays on it. A band
+  // reset restarts the sample index but not the generator, so generator_base is the generator
+  // sample of index 0.
   function automatic chan_cfg_t truth_cfg(chandle generator, int signal, real ppm, real carrier_hz,
                                           real doppler, code_cfg_t code, chan_mode_e mode,
-                                          int periods, longint start_block);
+                                          int periods, longint start_block,
+                                          longint generator_base = 0);
     chan_cfg_t cfg = '0;
-    longint first = start_block * 512;
+    longint first = generator_base + start_block * 512;
     real fs = SampleRate * (1.0 + ppm * 1.0e-6);
     real chips = nen_gen_dpi_code_phase(generator, signal, first);
     real cycles = nen_gen_dpi_carrier_phase(generator, signal, first);
@@ -918,8 +921,9 @@
   function automatic chan_cfg_t short_cfg(int b, chan_mode_e mode, int periods, longint start_block);
     real ppm = (b == 0) ? u_rf0.ppm : u_rf1.ppm;
     chandle generator = (b == 0) ? u_rf0.generator : u_rf1.generator;
+    longint base = (b == 0) ? u_rf0.reset_buffer_base : u_rf1.reset_buffer_base;
     return truth_cfg(generator, 0, ppm, (b == 0) ? 1575.42e6 : 1176.45e6,
-                     (b == 0) ? 700.0 : -900.0, short_code(), mode, periods, start_block);
+                     (b == 0) ? 700.0 : -900.0, short_code(), mode, periods, start_block, base);
   endfunction
 
   // Read the dump ring and compare with the model every period cycles until band 0 reaches

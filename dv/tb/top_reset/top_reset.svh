@@ -12,6 +12,18 @@
   int reset_tags_applied[$];
   int unsigned reset_tag = 1000;
 
+  // After a flush BAND_PUBLISHED keeps the block from before it, and only BAND_STATUS bit 0 says
+  // that a block has been published since. Wait for the bit before reading the block.
+  task automatic wait_published(int b, output longint block);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      rd(band_reg(b, RegBandStatus), status);
+      check(++polls < 20_000, $sformatf("band %0d: no block published after its reset", b));
+    end while (!status[0]);
+    published(b, block);
+  endtask
+
   task automatic reset_start_band(int b, longint start_block);
     int k;
     foreach (ResetChannels[i]) begin
@@ -86,6 +98,10 @@
     model_block_flags[b] = '0;
     repeat (3000) @(posedge clk);
 
+    rd(band_reg(b, RegBandStatus), data);
+    published(b, pub);
+    $display("[cycle %0d] band %0d: BAND_STATUS %h, BAND_PUBLISHED %0d after its reset", cycle, b,
+             data, pub);
     rd(band_reg(b, RegFeDropped), data);
     first = longint'(data);
     fed[b] = first;
@@ -120,6 +136,7 @@
     reset_tags_flushed.delete();
 
     // the old tracks of the band end bit-exact, then the band restarts
+    wait_published(b, pub);
     read_ring(0);
     model_catch_up();
     foreach (chans[k]) if (chans[k].band == b) finish_track(k);
@@ -127,7 +144,9 @@
     wr(ChanBlock + RegChanIntStatus, 32'(1 << (IntTimeLost + b)));
     rd(band_reg(b, RegBandStatus), data);
     check(data[1] == 1'b0, $sformatf("band %0d discontinuity not cleared (%h)", b, data));
-    published(b, pub);
+    wait_published(b, pub);
+    $display("[cycle %0d] band %0d: block %0d published, tracks start at %0d", cycle, b, pub,
+             pub + 3);
     reset_start_band(b, pub + 3);
   endtask
 
@@ -210,7 +229,9 @@
     ring_setup(0, 18);
     wr(ChanBlock + RegChanIntEnable, 32'h3);
     for (int b = 0; b < Bands; b++) begin
-      published(b, pub[b]);
+      wait_published(b, pub[b]);
+      $display("[cycle %0d] band %0d: block %0d published, tracks start at %0d", cycle, b, pub[b],
+               pub[b] + 3);
       reset_start_band(b, pub[b] + 3);
     end
   endtask
