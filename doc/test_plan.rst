@@ -150,7 +150,8 @@ Unit tests
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
        of 72 scalar channels (R1), and a 2 ms slice of the all-channel run. ``top_time`` replays PPS edges, captures
        and event stamps on the time model, taking each commit in the first cycle of its register write that every
-       later observation agrees with. ``top_reset`` is listed as a known failure.
+       later observation agrees with. After each reset ``top_reset`` waits for ``BAND_STATUS`` bit 0 before it reads
+       ``BAND_PUBLISHED`` and starts its new tracks three blocks after that block.
 
 Formal and mutants
 ------------------

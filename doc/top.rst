@@ -344,6 +344,10 @@ A typical bring-up, as the smoke test does it:
 5. Release the band resets. The first entry of each band is a restart, so the ring flushes once (``RING_FLUSHES`` is
    1) and the block holding the first index carries overflow samples before it.
 
+After a band or core reset, software restarts the band's channels from the ring position it reads. A flush clears
+``BAND_STATUS`` bit 0 but leaves ``BAND_PUBLISHED`` at the block from before the reset, and a core reset sets it to 0,
+so the block is read only once bit 0 is set again. ``top_reset`` starts its new tracks three blocks after it.
+
 Verification
 ------------
 
@@ -415,12 +419,15 @@ and that no other interrupt line rises.
    * - ``top_50ms``, 2 ms slice
      - passes with 3,156 checks. 112 dump records of 72 channels bit-exact, no sample dropped, no overrun, no stale
        loop dump.
+   * - ``top_reset``
+     - passes with 1,599 checks. The band-0 reset, the band-1 reset and the core reset each in mid-traffic, with six
+       tracks before the first reset and six new ones after each, every track ending with at least two dumps
+       bit-exact. About 110 s of simulation.
 
 Each test runs with ``make test T=name``. ``make top-r1`` runs 20 ms of the update latency measurement
 (1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). ``make top-50ms`` runs the
 all-channel test for 50 ms with band 1 at -100 ppm and at +100 ppm, and each run keeps 2,700 dump records bit-exact
-with no sample dropped. ``top_axi`` and ``top_time`` pass as well, and
-``top_reset`` passes both band resets and fails after its core reset (see the known issues). Not run at the top level
+with no sample dropped. ``top_axi`` and ``top_time`` pass as well. Not run at the top level
 yet: epochs and their record sets, lock detection with bit records, and the
 acquisition target case with its cycle count.
 

@@ -918,12 +918,13 @@
     fe_cfg[0].dc_shift = 5'd12;
   endtask
 
-  function automatic chan_cfg_t short_cfg(int b, chan_mode_e mode, int periods, longint start_block);
+  function automatic chan_cfg_t short_cfg(int b, chan_mode_e mode, int periods, longint start_block,
+                                          longint generator_base = 0);
     real ppm = (b == 0) ? u_rf0.ppm : u_rf1.ppm;
     chandle generator = (b == 0) ? u_rf0.generator : u_rf1.generator;
-    longint base = (b == 0) ? u_rf0.reset_buffer_base : u_rf1.reset_buffer_base;
     return truth_cfg(generator, 0, ppm, (b == 0) ? 1575.42e6 : 1176.45e6,
-                     (b == 0) ? 700.0 : -900.0, short_code(), mode, periods, start_block, base);
+                     (b == 0) ? 700.0 : -900.0, short_code(), mode, periods, start_block,
+                     generator_base);
   endfunction
 
   // Read the dump ring and compare with the model every period cycles until band 0 reaches

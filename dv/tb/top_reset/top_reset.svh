@@ -24,11 +24,17 @@
     published(b, block);
   endtask
 
-  task automatic reset_start_band(int b, longint start_block);
+  // generator sample of index 0 since the band's last reset
+  function automatic longint generator_base(int b);
+    return (b == 0) ? u_rf0.reset_buffer_base : u_rf1.reset_buffer_base;
+  endfunction
+
+  task automatic reset_start_band(int b, longint start_block, longint base);
     int k;
     foreach (ResetChannels[i]) begin
       if (ResetChannels[i] / 36 == b)
-        start_track(ResetChannels[i], short_cfg(b, ResetModes[i], ResetPeriods[i], start_block), k);
+        start_track(ResetChannels[i], short_cfg(b, ResetModes[i], ResetPeriods[i], start_block,
+                                                base), k);
     end
   endtask
 
@@ -147,7 +153,7 @@
     wait_published(b, pub);
     $display("[cycle %0d] band %0d: block %0d published, tracks start at %0d", cycle, b, pub,
              pub + 3);
-    reset_start_band(b, pub + 3);
+    reset_start_band(b, pub + 3, generator_base(b));
   endtask
 
   task automatic core_reset_alone();
@@ -232,7 +238,7 @@
       wait_published(b, pub[b]);
       $display("[cycle %0d] band %0d: block %0d published, tracks start at %0d", cycle, b, pub[b],
                pub[b] + 3);
-      reset_start_band(b, pub[b] + 3);
+      reset_start_band(b, pub[b] + 3, generator_base(b));
     end
   endtask
 
@@ -246,8 +252,8 @@
     core_up();
     ring_setup(0, 18);
     wr(ChanBlock + RegChanIntEnable, 32'h3);
-    reset_start_band(0, 4);
-    reset_start_band(1, 4);
+    reset_start_band(0, 4, 0);
+    reset_start_band(1, 4, 0);
     bands_up();
 
     run_and_compare(ResetPhase);
