@@ -12,11 +12,29 @@
   int reset_tags_applied[$];
   int unsigned reset_tag = 1000;
 
-  task automatic reset_start_band(int b, longint start_block);
+  // After a flush BAND_PUBLISHED keeps the block from before it, and only BAND_STATUS bit 0 says
+  // that a block has been published since. Wait for the bit before reading the block.
+  task automatic wait_published(int b, output longint block);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      rd(band_reg(b, RegBandStatus), status);
+      check(++polls < 20_000, $sformatf("band %0d: no block published after its reset", b));
+    end while (!status[0]);
+    published(b, block);
+  endtask
+
+  // generator sample of index 0 since the band's last reset
+  function automatic longint generator_base(int b);
+    return (b == 0) ? u_rf0.reset_buffer_base : u_rf1.reset_buffer_base;
+  endfunction
+
+  task automatic reset_start_band(int b, longint start_block, longint base);
     int k;
     foreach (ResetChannels[i]) begin
       if (ResetChannels[i] / 36 == b)
-        start_track(ResetChannels[i], short_cfg(b, ResetModes[i], ResetPeriods[i], start_block), k);
+        start_track(ResetChannels[i], short_cfg(b, ResetModes[i], ResetPeriods[i], start_block,
+                                                base), k);
     end
   endtask
 
@@ -86,6 +104,10 @@
     model_block_flags[b] = '0;
     repeat (3000) @(posedge clk);
 
+    rd(band_reg(b, RegBandStatus), data);
+    published(b, pub);
+    $display("[cycle %0d] band %0d: BAND_STATUS %h, BAND_PUBLISHED %0d after its reset", cycle, b,
+             data, pub);
     rd(band_reg(b, RegFeDropped), data);
     first = longint'(data);
     fed[b] = first;
@@ -120,6 +142,7 @@
     reset_tags_flushed.delete();
 
     // the old tracks of the band end bit-exact, then the band restarts
+    wait_published(b, pub);
     read_ring(0);
     model_catch_up();
     foreach (chans[k]) if (chans[k].band == b) finish_track(k);
@@ -127,8 +150,10 @@
     wr(ChanBlock + RegChanIntStatus, 32'(1 << (IntTimeLost + b)));
     rd(band_reg(b, RegBandStatus), data);
     check(data[1] == 1'b0, $sformatf("band %0d discontinuity not cleared (%h)", b, data));
-    published(b, pub);
-    reset_start_band(b, pub + 3);
+    wait_published(b, pub);
+    $display("[cycle %0d] band %0d: block %0d published, tracks start at %0d", cycle, b, pub,
+             pub + 3);
+    reset_start_band(b, pub + 3, generator_base(b));
   endtask
 
   task automatic core_reset_alone();
@@ -210,8 +235,10 @@
     ring_setup(0, 18);
     wr(ChanBlock + RegChanIntEnable, 32'h3);
     for (int b = 0; b < Bands; b++) begin
-      published(b, pub[b]);
-      reset_start_band(b, pub[b] + 3);
+      wait_published(b, pub[b]);
+      $display("[cycle %0d] band %0d: block %0d published, tracks start at %0d", cycle, b, pub[b],
+               pub[b] + 3);
+      reset_start_band(b, pub[b] + 3, generator_base(b));
     end
   endtask
 
@@ -225,8 +252,8 @@
     core_up();
     ring_setup(0, 18);
     wr(ChanBlock + RegChanIntEnable, 32'h3);
-    reset_start_band(0, 4);
-    reset_start_band(1, 4);
+    reset_start_band(0, 4, 0);
+    reset_start_band(1, 4, 0);
     bands_up();
 
     run_and_compare(ResetPhase);
