@@ -460,7 +460,8 @@ committed, or the reset values if none was.
      - ``BAND_PUBLISHED_LO``, ``_HI``
      - ROV
      - 0
-     - newest complete block of the ring
+     - newest complete block of the ring, meaningful only while ``BAND_STATUS`` bit 0 is set (a band reset keeps the
+       old number)
    * - 0x50, 0x54
      - ``RING_OVERRUNS``, ``RING_FLUSHES``
      - ROV

@@ -68,7 +68,8 @@ Flush and resets
 ----------------
 
 A pulse on ``flush_i`` (from ``nen_fe`` on a band reset and on every restart) clears the valid bit of every slot and
-the published block, and cancels any overrun still being evaluated. Streams in progress carry on and see the overrun
+of the published block, and cancels any overrun still being evaluated. The published block number keeps its old
+value until the next block is published. Streams in progress carry on and see the overrun
 flag on every further word. ``status_o.flushes`` counts flushes.
 
 ``rst_ni`` resets the writer, the metadata, the ports and the status. The RAM contents are not reset and cannot be
