@@ -550,6 +550,16 @@ module tb_top_lock;
     return coef;
   endfunction
 
+  // A positive tap offset reads a later chip of the code, which is the replica ahead of the prompt,
+  // and the loop engine's early-minus-late discriminator needs the early taps there. The shared
+  // default taps put them behind the prompt, which turns the code loop's feedback positive.
+  function automatic void early_ahead(ref chan_cfg_t cfg);
+    cfg.tap_offset[TapVeryEarly] = 10'sd64;
+    cfg.tap_offset[TapEarly] = 10'sd32;
+    cfg.tap_offset[TapLate] = -10'sd32;
+    cfg.tap_offset[TapVeryLate] = -10'sd64;
+  endfunction
+
   task automatic chain_run();
     string args = "--seed 71 --ppm 100";
     real fs = SampleRate * (1.0 + 100.0e-6);
@@ -599,6 +609,7 @@ module tb_top_lock;
           StartBlock
       );
       loop_coef_t coef = (ChainPeriods[k] == 1) ? make_coef(1575.42e6, 1.0e-3) : chain_coef(20.0e-3, 5.0);
+      early_ahead(cfg);
       model[k] = nen_model_chan_new(k);
       check(model_chan_start(model[k], cfg) == 0, "chain model start");
       nen_model_chan_set_generation(model[k], 1);
