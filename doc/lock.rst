@@ -431,6 +431,11 @@ of samples, about 45 hours of top-level simulation at 25 us per second. ``top_lo
 dumps and holds the RTL bit-exact to the reference on every dump, and ``make top-lock-long`` runs the same chain
 of models (IF generator, front-end, lane, loop and lock models) for full windows and checks the limit there.
 
+A positive tap offset reads a later chip of the code, so the early taps of the chain take positive offsets and the
+late taps negative ones, as the loop engine's early-minus-late discriminator needs. With the early taps behind the
+prompt the code loop's feedback turns positive. A 1 Hz code loop then drifts off by more than a chip within 2 s,
+which the short top-level runs do not see.
+
 .. list-table::
    :header-rows: 1
 
@@ -476,12 +481,12 @@ of models (IF generator, front-end, lane, loop and lock models) for full windows
        removal. The 45 dB-Hz channel's first window read 39.39 dB-Hz, below ``Tc``, so it had no lock to lose.
      - end of the first window without signal
    * - ``make top-lock-long``, model chain: C/N0 in the first window of 4,096 dumps at 1 ms, 30 to 50 dB-Hz
-     - 28.93, 30.98, 35.17, 37.52 and 41.72 dB-Hz, so 1.07 to 8.28 dB low. The second windows read 0 to
-       26.20 dB-Hz. A floating-point ratio of the same dumps agrees within 0.07 dB, so the prompt power is lost in
-       tracking and the estimator is not at fault. Fails.
+     - 29.21, 34.09, 39.23, 43.71 and 49.01 dB-Hz, then 29.24, 33.63, 39.17, 43.89 and 49.55 in the second
+       windows, so 0.45 to 1.37 dB low with every window locked. A floating-point ratio of the same dumps agrees
+       within 0.06 dB. Fails.
      - 1 dB
    * - ``make top-lock-long``, model chain: C/N0 in the first window of 512 dumps at 20 ms, 30 to 50 dB-Hz
-     - 18.57, 24.56, 23.00, 32.79 and 35.75 dB-Hz. Fails.
+     - 25.84, 34.62, 36.92, 39.86 and 49.34 dB-Hz, the 30 dB-Hz window unlocked. Fails.
      - 1 dB
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
      - passed with the bench as it stood before the lock reference (checked against the unit testbench's model):
