@@ -114,7 +114,8 @@ Taps and subcarrier
 -------------------
 
 Tap t (very early, early, prompt, late, very late, noise, in that order) has a signed offset ``o[t]`` in 1/64 chip
-with ``|o[t]| <= 256``. For sample n:
+with ``|o[t]| <= 256``. A positive offset reads a later chip of the replica, so the early taps take positive offsets
+and the late taps negative ones, which is what the loop engine's early-minus-late discriminator expects. For sample n:
 
 * ``p = F[47:42] + o[t]``, a signed value from -256 to 319.
 * ``d = p >>> 6`` is the chip offset from ``K`` (-4 to +4), and ``slot = p[5:2]`` is the subcarrier slot.
