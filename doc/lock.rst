@@ -474,7 +474,7 @@ which the short top-level runs do not see.
      - Result
      - Limit
    * - ``top_lock``: dump records, windows, register and record checks against the reference
-     - 25 dumps, 10 windows, 388 checks, all equal except ``CHAN_STATUS`` bit 2 in one read (known failure)
+     - 25 dumps, 10 windows, 388 checks, all equal
      -
    * - ``top_lock``: loss of lock after the removal 50 samples before the end of the first window
      - 50 dB-Hz channel locked, then loss at the end of the next window, 96,060 samples (two dumps) after the

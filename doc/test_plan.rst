@@ -137,7 +137,7 @@ Unit tests
        the lane model, and ``cn0``, ``pli``, lock, loss, bit sync, slips, status, maps, pending bits and data-bit
        records bit-exact against the lock reference written from the lock chapter, fed with those dumps. The 45 and
        50 dB-Hz signals leave the band just before the end of their first window, and a channel locked there must
-       report the loss at the end of the next window. Listed as a known failure (the estimate-present status bit).
+       report the loss at the end of the next window.
    * - ``top_epoch``
      - Every record of every epoch set in the measurement ring bit-exact against the C epoch and lane models, with the
        schedule committed before the bands start: epochs 0 and 1 with all 72 channels latched and epochs 2 and 3 with
