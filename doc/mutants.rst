@@ -46,5 +46,5 @@ line is gone.
    "m034","acq","rtl/acq/nen_acq_replica.sv","213","assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? '0 : chips_q[chip_index_q[$clog2(","acq_search"
    "m035","lock","rtl/lock/nen_lock_core.sv","116","assign hit_write = write_valid_q && (write_channel_q == term.channel);","assign hit_write = write_valid_q || (write_channel_q == term.channel);","lock_unit"
    "m036","lock","rtl/lock/nen_lock_update.sv","162","state_o.bits = '0;","state_o.bits = '1;","lock_unit"
-   "m037","epoch","rtl/epoch/nen_epoch.sv","251","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
-   "m038","epoch","rtl/epoch/nen_epoch.sv","342","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
+   "m037","epoch","rtl/epoch/nen_epoch.sv","257","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
+   "m038","epoch","rtl/epoch/nen_epoch.sv","364","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
