@@ -87,8 +87,9 @@ scripts are expected on the path.
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
 | `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows (outside CI) |
 
-`make test` takes about half an hour on 8 cores, far past the ten-minute aim, mostly in the Verilator builds of the
-eleven top-level tests (each 8 to 18 minutes of C++ compilation when they build side by side).
+`make test` takes about 50 minutes on 8 cores (the whole `.ci/run` 70 minutes), far past the ten-minute aim, mostly
+in the Verilator builds and runs of the twelve top-level tests and `regs_map` (each 15 to 37 minutes when they run
+side by side).
 
 ## Measured results
 
@@ -134,7 +135,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
 - Coverage (90% of lines and branches) has not been measured.
-- `make test` takes about half an hour, far past the ten-minute aim, because each top-level test builds its own Verilator model.
+- `make test` takes about 50 minutes, far past the ten-minute aim, because each top-level test builds its own Verilator model.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, mostly flops of the context registers, the tap accumulators and the dump FIFO (`doc/synthesis.rst`), so the full design is laid out unit by unit. Only `nen_fe` has been laid out.
