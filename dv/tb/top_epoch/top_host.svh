@@ -250,11 +250,11 @@
     return gain;
   endfunction
 
-  // 1 ms integrations: third-order 15 Hz PLL, first-order 1 Hz DLL at one chip spacing
-  function automatic loop_coef_t make_coef(real carrier, real integration);
+  // third-order PLL (15 Hz unless given), first-order 1 Hz DLL at one chip spacing
+  function automatic loop_coef_t make_coef(real carrier, real integration, real pll_hz = 15.0);
     loop_coef_t coef = '0;
     real t = integration;
-    real w = 15.0 / 0.7845;
+    real w = pll_hz / 0.7845;
     coef.pll_prop = make_gain(2.4 * w / SampleRate, 64);
     coef.pll_vel  = make_gain(1.1 * w * w * t / SampleRate, 64);
     coef.pll_acc  = make_gain(w * w * w * t * t / SampleRate, 64);

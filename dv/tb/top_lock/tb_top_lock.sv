@@ -540,16 +540,6 @@ module tb_top_lock;
   localparam real Cn0Limit = 1.0;  // dB, lock chapter
   localparam longint ChainStep = 2048;
 
-  // third-order PLL of the given bandwidth and the 1 Hz DLL, as make_coef
-  function automatic loop_coef_t chain_coef(real integration, real pll_hz);
-    loop_coef_t coef = make_coef(1575.42e6, integration);
-    real w = pll_hz / 0.7845;
-    coef.pll_prop = make_gain(2.4 * w / SampleRate, 64);
-    coef.pll_vel  = make_gain(1.1 * w * w * integration / SampleRate, 64);
-    coef.pll_acc  = make_gain(w * w * w * integration * integration / SampleRate, 64);
-    return coef;
-  endfunction
-
   // A positive tap offset reads a later chip of the code, which is the replica ahead of the prompt,
   // and the loop engine's early-minus-late discriminator needs the early taps there. The shared
   // default taps put them behind the prompt, which turns the code loop's feedback positive.
@@ -608,7 +598,8 @@ module tb_top_lock;
           ChainPeriods[k],
           StartBlock
       );
-      loop_coef_t coef = (ChainPeriods[k] == 1) ? make_coef(1575.42e6, 1.0e-3) : chain_coef(20.0e-3, 5.0);
+      loop_coef_t coef = (ChainPeriods[k] == 1) ? make_coef(1575.42e6, 1.0e-3) :
+          make_coef(1575.42e6, 20.0e-3, 5.0);
       early_ahead(cfg);
       model[k] = nen_model_chan_new(k);
       check(model_chan_start(model[k], cfg) == 0, "chain model start");
