@@ -195,7 +195,7 @@ Every pass ends with the window trimmed to at most 6 chips behind ``K``, so ``w`
 up to 144 chips. A pass ends at the end of its block and, in scalar and hybrid mode, after step 2 of a dump.
 
 A command at sample n whose chip move ``m`` (``v >>> 48``) gives ``w + m < 4`` is rejected with ``CmdAdjustRange``
-at n and changes nothing, because a tap four chips early would fall outside the window. With the code advancing at
+at n and changes nothing, because a tap four chips behind ``K`` would fall outside the window. With the code advancing at
 more than two chips per block this happens only for two backward moves close together, but a stopped code (a code
 step of zero) with repeated backward moves reaches it.
 

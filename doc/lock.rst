@@ -431,11 +431,6 @@ of samples, about 45 hours of top-level simulation at 25 us per second. ``top_lo
 dumps and holds the RTL bit-exact to the reference on every dump, and ``make top-lock-long`` runs the same chain
 of models (IF generator, front-end, lane, loop and lock models) for full windows and checks the limit there.
 
-A positive tap offset reads a later chip of the code, so the early taps of the chain take positive offsets and the
-late taps negative ones, as the loop engine's early-minus-late discriminator needs. With the early taps behind the
-prompt the code loop's feedback turns positive. A 1 Hz code loop then drifts off by more than a chip within 2 s,
-which the short top-level runs do not see.
-
 .. list-table::
    :header-rows: 1
 

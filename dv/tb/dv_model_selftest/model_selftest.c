@@ -94,11 +94,11 @@ static void base_cfg(nen_chan_cfg_t *cfg, int length) {
   cfg->mode = NEN_MODE_VECTOR;
   cfg->int_periods = 1;
   cfg->first_dump_epoch = 0x7fffffff;
-  cfg->tap_offset[NEN_TAP_VERY_EARLY] = -64;
-  cfg->tap_offset[NEN_TAP_EARLY] = -32;
+  cfg->tap_offset[NEN_TAP_VERY_EARLY] = 64;
+  cfg->tap_offset[NEN_TAP_EARLY] = 32;
   cfg->tap_offset[NEN_TAP_PROMPT] = 0;
-  cfg->tap_offset[NEN_TAP_LATE] = 32;
-  cfg->tap_offset[NEN_TAP_VERY_LATE] = 64;
+  cfg->tap_offset[NEN_TAP_LATE] = -32;
+  cfg->tap_offset[NEN_TAP_VERY_LATE] = -64;
   cfg->tap_offset[NEN_TAP_NOISE] = 256;
 }
 

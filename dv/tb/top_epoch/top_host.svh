@@ -201,11 +201,11 @@
   endfunction
 
   function automatic void default_taps(ref chan_cfg_t cfg);
-    cfg.tap_offset[TapVeryEarly] = -10'sd64;
-    cfg.tap_offset[TapEarly] = -10'sd32;
+    cfg.tap_offset[TapVeryEarly] = 10'sd64;
+    cfg.tap_offset[TapEarly] = 10'sd32;
     cfg.tap_offset[TapPrompt] = 10'sd0;
-    cfg.tap_offset[TapLate] = 10'sd32;
-    cfg.tap_offset[TapVeryLate] = 10'sd64;
+    cfg.tap_offset[TapLate] = -10'sd32;
+    cfg.tap_offset[TapVeryLate] = -10'sd64;
     cfg.tap_offset[TapNoise] = 10'sd256;
   endfunction
 

@@ -540,16 +540,6 @@ module tb_top_lock;
   localparam real Cn0Limit = 1.0;  // dB, lock chapter
   localparam longint ChainStep = 2048;
 
-  // A positive tap offset reads a later chip of the code, which is the replica ahead of the prompt,
-  // and the loop engine's early-minus-late discriminator needs the early taps there. The shared
-  // default taps put them behind the prompt, which turns the code loop's feedback positive.
-  function automatic void early_ahead(ref chan_cfg_t cfg);
-    cfg.tap_offset[TapVeryEarly] = 10'sd64;
-    cfg.tap_offset[TapEarly] = 10'sd32;
-    cfg.tap_offset[TapLate] = -10'sd32;
-    cfg.tap_offset[TapVeryLate] = -10'sd64;
-  endfunction
-
   task automatic chain_run();
     string args = "--seed 71 --ppm 100";
     real fs = SampleRate * (1.0 + 100.0e-6);
@@ -600,7 +590,6 @@ module tb_top_lock;
       );
       loop_coef_t coef = (ChainPeriods[k] == 1) ? make_coef(1575.42e6, 1.0e-3) :
           make_coef(1575.42e6, 20.0e-3, 5.0);
-      early_ahead(cfg);
       model[k] = nen_model_chan_new(k);
       check(model_chan_start(model[k], cfg) == 0, "chain model start");
       nen_model_chan_set_generation(model[k], 1);

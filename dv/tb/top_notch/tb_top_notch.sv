@@ -304,11 +304,11 @@ module tb_top_notch #(
     real length = real'(code.length);
     real position = chips - length * $floor(chips / length);
     cfg.code = code;
-    cfg.tap_offset[TapVeryEarly] = -10'sd64;
-    cfg.tap_offset[TapEarly] = -10'sd32;
+    cfg.tap_offset[TapVeryEarly] = 10'sd64;
+    cfg.tap_offset[TapEarly] = 10'sd32;
     cfg.tap_offset[TapPrompt] = 10'sd0;
-    cfg.tap_offset[TapLate] = 10'sd32;
-    cfg.tap_offset[TapVeryLate] = 10'sd64;
+    cfg.tap_offset[TapLate] = -10'sd32;
+    cfg.tap_offset[TapVeryLate] = -10'sd64;
     cfg.tap_offset[TapNoise] = 10'sd256;
     cfg.mode = mode;
     cfg.int_periods = IntPeriodsWidth'(periods);
