@@ -172,3 +172,14 @@ row whose test does not exist yet says so.
        5-bit field were set, both against the register chapter.
      - The enable keeps one bit per status bit, and the ring size range applies to bits 4:0 alone.
      - ``regs_map`` (every register of the four headers through the top's slave).
+   * - A7
+     - high
+     - A restart commit granted after a band's time loss and before the lane took an epoch from before the loss (the
+       lane still closing an older epoch) left the restarted context pending on the old sample index. The lane kept
+       the epoch and the epoch schedule of both bands stopped.
+     - A start commit waits while an epoch is at the lane's port or taken and not yet accounted, with dispatches
+       going on meanwhile, and a time loss is served for every context before any commit. An epoch from before the
+       loss is at the port by the cycle after it, so it is accounted with the old contexts absent.
+     - ``lane_unit`` (the old epoch from three cycles before to one cycle after the loss, behind an open epoch and
+       with the lane idle, and the restart in every cycle from 4 before to 28 after, 270 orders). Without the wait,
+       75 orders held the epochs, every order behind an open epoch with the restart 0 to 14 cycles after the loss.

@@ -394,9 +394,11 @@ Commits
 
 The lane holds one commit at a time. A commit waits while its context has a pass in flight (from the dispatch
 handshake to ``done_o``), and a start commit also waits for the writeback to be free. No dispatch is accepted while a
-commit waits, so the commit cannot be starved. A commit for a channel of another lane is taken and ignored. Every
-commit raises the channel's generation and ends a wait for a loop update. A time loss or an overrun stops a context
-without raising its generation, since a stopped context takes no update anyway.
+commit waits for these, so the commit cannot be starved. A start commit also waits behind the epochs at the epoch
+port (see restarts and time losses below), and dispatches are accepted during that wait. A commit for a channel of
+another lane is taken and ignored. Every commit raises the channel's generation and ends a wait for a loop update.
+A time loss or an overrun stops a context without raising its generation, since a stopped context takes no update
+anyway.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +452,40 @@ update. The epoch closes when every context is accounted for, and the lane then 
 reach the lane before the ring publishes the block holding its sample, since a context already past that sample can
 only report ``LatchStopped``. A latch also carries the generation of the pass that took it and the mode in force at
 the epoch sample. An absent entry carries the channel, kind, epoch number and epoch sample, and zero elsewhere. Entries of different contexts come out in any order.
+
+Restarts and time losses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A start commit is granted only in a cycle in which no epoch is presented on ``epoch_i`` and no taken epoch is
+waiting to be accounted. An epoch that reaches the port before a start is granted is therefore accounted against the
+context as it stood before the start, and the new track never has to cover the sample of an epoch that was offered
+to the old one. While a start waits for an epoch the lane goes on taking dispatches, because the open epoch that
+keeps the port busy may need passes to close.
+
+A time loss is served for every context of the lane, one arbiter grant each, before any commit is granted. A start
+granted before the loss is served for its context, including one granted in the cycle of the loss, ends the old
+track's entry with ``LatchDisabled`` as any start does, and the loss then stops the new track, which sends no
+``CtxStart``. Together the two rules give what a band reset needs. Every epoch that the lane holds at a time loss,
+or that is presented on ``epoch_i`` no later than the cycle after it, is accounted with every context of the old time
+line absent, whenever the restart commits arrive:
+
+* A context that the loss stopped gives ``LatchStopped``.
+* A context whose start was granted up to the cycle of the loss gives ``LatchDisabled`` for an epoch it was pending
+  on, and ``LatchStopped`` for a later one.
+* A context that was not enabled gives ``LatchDisabled``, or ``LatchStopped`` after an earlier loss or overrun.
+
+The lane then takes the next epoch, and a restarted context latches it from its new track. An epoch first presented
+later than the cycle after the loss is taken as one of the new time line.
+
+The lane unit testbench checks this over 270 orders. Contexts 0 and 11 wait for held loop updates, the time loss
+stops both, and an epoch whose sample lies beyond the run reaches the port from three cycles before to one cycle
+after the loss, either behind an open epoch on the two waiting contexts or with the lane idle. The restart of
+context 0 reaches the lane from 4 cycles before to 28 cycles after the loss (16 with the lane idle). Every entry of
+the old epochs is compared with the list above, and the next epoch must take the latch that the testbench's
+reference computes for the new track. When the lane granted a start regardless of the epoch port, 75 of these orders
+kept the old epoch open on the new track and never took the next one (every order behind an open epoch with the
+restart 0 to 14 cycles after the loss), and in four orders with the lane idle the start was granted in the cycle in
+which the epoch reached the port.
 
 Context RAM
 -----------
@@ -528,6 +564,11 @@ order.
        back and returns ``done_o`` with ``stopped``.
    * - epoch and load
      - The epoch is accounted first, so the load sees the context pending and gives the pass the epoch sample.
+   * - epoch at the port and start commit
+     - The epoch is taken and accounted first. The start waits, and dispatches are accepted meanwhile.
+   * - time loss and start commit
+     - The loss is served for every context first. A start granted before the loss, or in its cycle, is stopped by
+       it and sends no ``CtxStart``.
    * - commit and dispatch of its context
      - The commit waits until the pass in flight is written back, and blocks new dispatches meanwhile.
 
@@ -536,7 +577,7 @@ Output FIFOs and throughput
 
 Dumps leave through a FIFO of ``lane_dump_depth`` entries and epoch entries through a FIFO of four. When either is
 full the whole datapath holds, so the lane never drops a dump or a latch. A hold only delays the lane. With every
-context dumping in every block the lane needs 3,588 cycles per block period (measured below), which leaves 507
+context dumping in every block the lane needs 3,591 cycles per block period (measured below), which leaves 504
 cycles of the 4,095 available at +100 ppm for holds, ring waits and loop engine latency in each block period. The
 dump merge must therefore keep the total hold of a lane below 250 cycles per block period for the lane to stay
 within the 3,840-cycle budget.
@@ -556,7 +597,7 @@ top-up at about one chip per cycle, run under the current pass.
      - 3,197
      - 3,840
    * - every context dumps in every block (24 passes)
-     - 3,588
+     - 3,591
      - 3,840
 
 Both figures come from the lane unit testbench with the ring answering within three cycles and loop updates

@@ -48,7 +48,7 @@ Unit tests
    * - ``lane``
      - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at 780 context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
    * - ``lane_unit``
-     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block.
+     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track).
    * - ``sched_unit``
      - Scheduler of 3 lanes by 12 contexts with behavioural lanes at 4,096 and 4,095.6 cycles per block: every pass starts where the last ended, no dispatch in flight or while waiting, priority, release, wait bound, a lone context five blocks behind the writer (R5).
    * - ``merge_unit``

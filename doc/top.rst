@@ -70,12 +70,15 @@ schedule would stop for both bands. A lane whose slice already holds an epoch wh
 receives it. Its contexts are stopped by the time loss, so it accounts for them at once and drains within a few
 hundred cycles.
 
-So software may restart the channels of a reset band before or after it commits the new epoch group. The rules do
-not cover a restart commit that reaches a lane after the time loss and before the lane has accounted for an epoch
-from before the reset. Since the slice holds at most one epoch and an empty lane takes it in the next cycle, and the
-lane's context RAM arbiter serves the accounting ahead of a commit, that window is a few cycles long. The lane would
-then keep the old epoch after the commit, and no new epoch would complete until the lane reached the old sample. The
-top level cannot take back an epoch that a lane holds, so closing that case needs a change in the lane.
+So software may restart the channels of a reset band before or after it commits the new epoch group. A restart
+commit can also reach a lane before the lane has accounted for an epoch from before the reset, and the lane's rules
+for restarts and time losses cover that case. The time loss reaches the band's lanes and the gatherer in the same
+cycle, and no epoch is offered to the band from the next cycle on, so every epoch from before the loss has entered
+the lane's slice by the cycle of the loss. The slice presents it, and a second one if it holds two, without a gap
+from the cycle after the loss until the lane takes them. The lane serves the loss for each of its contexts before any
+commit and grants no start while an epoch is at its port or taken and not yet accounted. Every epoch from before the
+reset is therefore accounted with the band's old contexts absent, whenever the restart commits arrive, and the lane
+is free for the first epoch after the next epoch commit.
 
 Registered crossings
 ~~~~~~~~~~~~~~~~~~~~

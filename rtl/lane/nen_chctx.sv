@@ -207,13 +207,21 @@ module nen_chctx
   context_t     commit_ctx;
   logic         commit_here;
   logic         wb_idle;
+  logic         start_held;  // a start waits behind an epoch
 
   assign commit_ctx = to_ctx(commit_q.channel);
   assign commit_here = on_lane(commit_q.channel);
   assign commit_ready_o = live_q && !commit_valid_q;
-  assign req_commit = commit_valid_q && stage_empty && flush_idle &&
+  assign req_commit = commit_valid_q && !start_held && stage_empty && flush_idle &&
       (!commit_here || (!in_flight_q[commit_ctx] &&
       (commit_q.action != CommitStart || wb_idle)));
+
+  // START BEHIND EPOCHS
+  // A start waits while an epoch is at the port or taken and not yet accounted, so an epoch from
+  // before a time loss is never left waiting for the new track. Dispatches go on meanwhile, because
+  // the open epoch that holds the port may need them.
+  assign start_held = commit_valid_q && commit_here && (commit_q.action == CommitStart) &&
+      (epoch_valid_i || req_epoch);
 
   // COMMAND INSERT
   logic     cmd_valid_q;
@@ -272,7 +280,7 @@ module nen_chctx
   ) u_load (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .allow_i          (live_q && !commit_valid_q && !in_flight_q[dispatch_ctx]),
+      .allow_i          (live_q && (!commit_valid_q || start_held) && !in_flight_q[dispatch_ctx]),
       .dispatch_valid_i (dispatch_valid_i),
       .dispatch_ready_o (dispatch_ready_o),
       .dispatch_i       (dispatch_i),
@@ -692,6 +700,13 @@ module nen_chctx
 
   NoInsertBetweenSlots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_point |=> !grant_insert);
+
+  StartBehindEpoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_commit && commit_here && commit_q.action == CommitStart |-> !epoch_valid_i && !req_epoch);
+
+  LossBeforeCommit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_commit |-> loss_q == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -479,6 +479,7 @@ module tb_lane_unit;
 
   // HOST: COMMITS
   chan_commit_t commit_queue[$];
+  longint commit_taken_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -487,6 +488,7 @@ module tb_lane_unit;
     end else begin
       if (commit_valid && commit_ready) begin
         void'(commit_queue.pop_front());
+        commit_taken_cycle = cycle;
       end
       if (commit_queue.size() != 0) begin
         commit_valid <= 1'b1;
@@ -568,6 +570,9 @@ module tb_lane_unit;
   // EPOCH AND LATCHES
   lane_epoch_t epoch_queue[$];
   epoch_latch_t expected_latch[int];  // by channel
+  bit collect_latches;  // keep the entries for a check after the run
+  epoch_latch_t collected[$];
+  longint epoch_first_seen[int];  // first cycle each epoch number is at the port
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -576,13 +581,17 @@ module tb_lane_unit;
       latch_ready <= 1'b0;
     end else begin
       if (epoch_valid && epoch_ready) void'(epoch_queue.pop_front());
+      if (epoch_valid && !epoch_first_seen.exists(int'(epoch.number)))
+        epoch_first_seen[int'(epoch.number)] = cycle;
       if (epoch_queue.size() != 0) begin
         epoch_valid <= 1'b1;
         epoch <= epoch_queue[0];
       end else begin
         epoch_valid <= 1'b0;
       end
-      if (latch_valid && latch_ready) begin
+      if (latch_valid && latch_ready && collect_latches) begin
+        collected.push_back(latch);
+      end else if (latch_valid && latch_ready) begin
         automatic int ch = int'(latch.channel);
         checks++;
         if (!expected_latch.exists(ch)) begin
@@ -745,6 +754,9 @@ module tb_lane_unit;
     expected_status.delete();
     expected_latch.delete();
     epoch_queue.delete();
+    epoch_first_seen.delete();
+    collected.delete();
+    collect_latches = 0;
     block_done_cycle.delete();
     background = 0;
     repeat (5) @(posedge clk);
@@ -1158,6 +1170,244 @@ module tb_lane_unit;
     end
   endtask
 
+  // SCENARIO: RESTART AROUND A TIME LOSS
+  // Contexts 0 and 11 wait for held loop updates at their first dump. Epoch 6 is from before the time loss, with
+  // its sample beyond the run as after a band reset. It reaches the port from three cycles before to one cycle
+  // after the time loss, either behind epoch 5, which the waiting contexts hold open, or with the lane idle. The
+  // restart of context 0 reaches the lane in every cycle of the window. Every old epoch must complete with absent
+  // entries, and epoch 7 must flow with a latch of the new track.
+  localparam longint RacePrevIndex = 512 * 6 + 10;
+  localparam longint RaceOldIndex = 512 * 40 + 5;
+  localparam longint RaceNewIndex = 512 * 10 + 33;
+  localparam longint RaceBound = 20_000;
+
+  int race_runs;
+  int race_failed;
+  int race_killed;
+
+  function automatic epoch_latch_t absent_entry(int ctx, latch_kind_e kind, int number,
+                                                longint index);
+    epoch_latch_t a = '0;
+    a.channel = channel_t'(Lane * Contexts + ctx);
+    a.kind = kind;
+    a.epoch = 32'(number);
+    a.index = sample_index_t'(index);
+    return a;
+  endfunction
+
+  task automatic race_once(bit prev_open, int epoch_at, int commit_at);
+    chan_model old_track[2];
+    chan_model restart;
+    chan_cfg_t cfg;
+    chan_commit_t start;
+    longint loss_cycle;
+    longint waited;
+    bit alive;
+    bit either;
+    int first;
+    int last;
+    int epochs;
+    latch_kind_e kind;
+    string name;
+    name = $sformatf("epoch at %0d, commit at %0d", epoch_at, commit_at);
+    if (prev_open) name = {"race behind an open epoch, ", name};
+    else name = {"race with the lane idle, ", name};
+    reset_all();
+    end_block = 12;
+    ready_percent = 60;
+    ring_delay_max = 2;
+    loop_delay = 30;
+    collect_latches = 1;
+    race_runs++;
+
+    // two tracks that stop at their first dump
+    hold_update[0] = 1;
+    hold_update[11] = 1;
+    cfg = make_cfg(short_code(1), ModeScalar, 0, 0.2, 0.013, 40, 1, 1, 1);
+    old_track[0] = add_track(0, 1, cfg);
+    cfg = make_cfg(short_code(3), ModeScalar, 0, 0.21, 0.02, 60, 1, 1, 3);
+    old_track[1] = add_track(11, 1, cfg);
+    foreach (old_track[k]) begin
+      old_track[k].run(end_block * 512);
+      old_track[k].truncated = 1;
+    end
+
+    // the restart, from block 8 of the new time line
+    cfg = make_cfg(short_code(4), ModeScalar, 8, 0.19, 0.03, 20, 1, 1, 4);
+    restart = new(Lane * Contexts, 2, cfg);
+    restart.epoch_index = RaceNewIndex;
+    restart.epoch_number = 32'd7;
+    restart.run(end_block * 512);
+    start.channel = channel_t'(Lane * Contexts);
+    start.action = CommitStart;
+    start.cfg = restart.start_cfg();
+
+    waited = 0;
+    while (!(dumps_seen[0] != 0 && dumps_seen[11] != 0 && sched_waiting[0] && sched_waiting[11] &&
+             !sched_flight[0] && !sched_flight[11])) begin
+      @(posedge clk);
+      if (++waited > RaceBound) begin
+        fail($sformatf("%s: the tracks never waited", name));
+        return;
+      end
+    end
+
+    // epoch 5 open on both waiting contexts
+    if (prev_open) begin
+      epoch_queue.push_back('{number: 32'd5, index: sample_index_t'(RacePrevIndex)});
+      waited = 0;
+      while (collected.size() < Contexts - 2) begin
+        @(posedge clk);
+        if (++waited > RaceBound) begin
+          fail($sformatf("%s: epoch 5 not accounted", name));
+          return;
+        end
+      end
+    end
+
+    // the window, in cycles from the time loss as the lane samples its inputs
+    first = ((epoch_at < commit_at) ? epoch_at : commit_at) - 1;
+    last  = (epoch_at > commit_at) ? epoch_at : commit_at;
+    if (last < 1) last = 1;
+    for (int rel = first; rel <= last; rel++) begin
+      @(negedge clk);
+      time_lost = (rel == 0);
+      if (rel == 0) loss_cycle = cycle;
+      if (rel == epoch_at - 1) begin
+        epoch_queue.push_back('{number: 32'd6, index: sample_index_t'(RaceOldIndex)});
+      end
+      if (rel == commit_at - 1) begin
+        models[0].push_back(restart);
+        commit_queue.push_back(start);
+      end
+    end
+    @(negedge clk);
+    time_lost = 1'b0;
+    hold_update[0] = 0;
+    hold_update[11] = 0;
+    held_update[0].delete();
+    held_update[11].delete();
+
+    // A start granted before the time loss reached its context is stopped by it and sends no CtxStart.
+    waited = 0;
+    while (start_events[0] < 2 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    alive = (start_events[0] >= 2);
+    if (!alive) begin
+      race_killed++;
+      restart.truncated = 1;
+      restart.dumps.delete();
+      checks++;
+      if (commit_taken_cycle >= loss_cycle) begin
+        fail($sformatf(
+             "%s: start taken at %0d, after the time loss at %0d, did not run",
+             name,
+             commit_taken_cycle,
+             loss_cycle
+             ));
+      end
+    end
+    epoch_queue.push_back('{number: 32'd7, index: sample_index_t'(RaceNewIndex)});
+
+    epochs = prev_open ? 3 : 2;
+    waited = 0;
+    while (collected.size() < epochs * Contexts || !all_done()) begin
+      @(posedge clk);
+      if (++waited > RaceBound) begin
+        race_failed++;
+        fail($sformatf(
+             "%s: %0d of %0d epoch entries after %0d cycles, epoch 7 %s",
+             name,
+             collected.size(),
+             epochs * Contexts,
+             waited,
+             epoch_queue.size() != 0 ? "not taken" : "taken"
+             ));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (dump_valid || status_valid || latch_valid) fail($sformatf("%s: output left over", name));
+
+    // every entry, in order per channel
+    for (int c = 0; c < Contexts; c++) begin
+      epoch_latch_t want[$];
+      epoch_latch_t got[$];
+      bit waiting_track = (c == 0 || c == 11);
+      foreach (collected[i]) begin
+        if (int'(collected[i].channel) == Lane * Contexts + c) got.push_back(collected[i]);
+      end
+      if (prev_open) begin
+        kind = !waiting_track ? LatchDisabled : (c == 0 && !alive) ? LatchDisabled : LatchStopped;
+        want.push_back(absent_entry(c, kind, 5, RacePrevIndex));
+      end
+
+      // An epoch at the port before the start is granted is accounted first, with the old track pending.
+      either = 0;
+      kind   = waiting_track ? LatchStopped : LatchDisabled;
+      if (c == 0 && !alive && !prev_open) begin
+        if (epoch_first_seen[6] <= commit_taken_cycle + 1) kind = LatchDisabled;
+        else either = 1;
+      end
+      want.push_back(absent_entry(c, kind, 6, RaceOldIndex));
+
+      if (c == 0 && alive) begin
+        checks++;
+        if (restart.latches.size() != 1)
+          fail($sformatf("%s: reference has no latch of epoch 7", name));
+        else want.push_back(restart.latches[0]);
+      end else begin
+        want.push_back(absent_entry(c, waiting_track ? LatchStopped : LatchDisabled, 7, RaceNewIndex
+                       ));
+      end
+
+      checks++;
+      if (got.size() != want.size()) begin
+        fail($sformatf(
+             "%s: channel %0d gave %0d entries, expected %0d", name, c, got.size(), want.size()));
+        continue;
+      end
+      foreach (want[i]) begin
+        bit match = (got[i] == want[i]);
+        if (either && want[i].epoch == 32'd6) begin
+          match = (got[i] == absent_entry(c, LatchDisabled, 6, RaceOldIndex)) ||
+              (got[i] == absent_entry(c, LatchStopped, 6, RaceOldIndex));
+        end
+        checks++;
+        if (!match) begin
+          fail($sformatf(
+               "%s: channel %0d epoch %0d: expected %s at %0d, seen %s at %0d generation %0d",
+               name,
+               c,
+               want[i].epoch,
+               want[i].kind.name(),
+               want[i].index,
+               got[i].kind.name(),
+               got[i].index,
+               got[i].generation
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic scenario_race();
+    race_runs   = 0;
+    race_failed = 0;
+    race_killed = 0;
+    for (int e = -3; e <= 1; e++) begin
+      for (int c = -4; c <= 28; c++) race_once(1'b1, e, c);
+      for (int c = -4; c <= 16; c++) race_once(1'b0, e, c);
+    end
+    $display("race: %0d orders, %0d with the start stopped by the time loss, %0d incomplete",
+             race_runs, race_killed, race_failed);
+    checks++;
+    if (race_killed == 0 || race_killed == race_runs)
+      fail("race: only one side of the time loss was reached");
+  endtask
+
   // SCENARIO: RESET IN TRAFFIC
   // A reset while passes run, with a commit and a command waiting in the first cycle after it, then an epoch
   // that finds one context not started.
@@ -1387,6 +1637,7 @@ module tb_lane_unit;
     scenario_overrun();
     scenario_ordinary();
     scenario_budget();
+    scenario_race();
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("PASS");
