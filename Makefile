@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab formal mutants mutant-proof clean FORCE
+.PHONY: all lint test elab formal mutants mutant-proof mutant-miter clean FORCE
 
 all: lint test elab
 
@@ -76,9 +76,14 @@ mutants:
 	@MUTANT_UNITS="$(MUTANT_UNITS)" dv/mutants/run.sh
 
 # Equivalence proof of one mutant with eqy, outside CI, e.g.
-# make mutant-proof ID=m020 TOP=nen_corr LIST=rtl/nen_lane.f BOXES="nen_corr_track* nen_corr_taps*"
+# make mutant-proof ID=m032 TOP=nen_acq_fft_rom LIST=rtl/nen_acq_fft.f
 mutant-proof:
 	@dv/mutants/equiv.sh $(ID) $(TOP) $(LIST) $(BOXES)
+
+# Equivalence of one mutant on a miter of both copies in SymbiYosys, k-induction to DEPTH, outside CI, e.g.
+# make mutant-miter ID=m007 TOP=nen_dma_rings LIST=rtl/nen_dma.f DEPTH=3 HIDE="cand_len_q*" BOXES="nen_ram_1r1w*"
+mutant-miter:
+	@dv/mutants/miter.sh $(ID) $(TOP) $(LIST) $(DEPTH) "$(HIDE)" $(VIEW) $(if $(BOXES),-- $(BOXES))
 
 clean:
 	rm -rf $(BUILD)

@@ -7,6 +7,108 @@ The named test must fail on the mutated copy. Rows are drawn once and only
 added to later, and a row leaves the table only if it does not build or its
 line is gone.
 
+Survivors
+---------
+
+A mutant that survives its test gets a test that kills it or a proof that it is
+equivalent to the original, and at most two are waived with a reason
+(``dv/mutants/waived.txt``). ``dv/mutants/proved.txt`` names the proved rows and
+their method, and ``make mutants`` reports them as survivors proved equivalent.
+``dv/mutants/known_survivors.txt`` holds survivors with neither a test nor a
+proof as known issues, and is empty at present.
+
+We use eqy where its partitions finish within about 20 minutes
+(``make mutant-proof``). ``dv/mutants/equiv.sh`` maps ROMs to logic before the
+partitions are formed, because the smtbmc strategy cannot read the ROM cell that
+Yosys makes of a constant case statement. Where eqy cannot finish, or where the
+mutant changes a reset value, ``make mutant-miter`` builds a miter of the
+original and the mutated copy of the smallest module that holds the line and
+proves it in SymbiYosys (``dv/mutants/miter.sh``):
+
+* Both copies are flattened and every register, RAM words included, becomes an
+  output, except the registers named in ``HIDE``. The miter asserts that every
+  output is equal in every step.
+* Both copies are reset together in the first step by an assumption bound into
+  the module. Registers without a reset start at zero in both copies.
+* Submodules named in ``BOXES`` are black boxes shared by both copies. Their
+  inputs are compared and their outputs are one free input to both.
+* The proof is k-induction (``mode prove``, smtbmc with bitwuzla) to the stated
+  depth. The induction step starts from any state in which every compared
+  register agreed for that many steps, so together with the base case it covers
+  every state reachable from that start.
+* A ``VIEW`` file binds an instance ``u_seen`` whose ``seen_*`` wires are
+  compared in place of hidden registers or outputs.
+
+A hidden register is the mutated one. Because every other register and output
+is compared, a pass shows that its mutated reset value reaches none of them.
+
+.. list-table:: Survivors proved equivalent
+   :header-rows: 1
+
+   * - id
+     - method
+     - command
+     - wall time
+   * - m007
+     - miter of ``nen_dma_rings``, ``cand_len_q`` hidden, staging RAM banks
+       shared, k-induction to depth 3
+     - ``make mutant-miter ID=m007 TOP=nen_dma_rings LIST=rtl/nen_dma.f
+       DEPTH=3 HIDE="cand_len_q*" BOXES="nen_ram_1r1w*"``
+     - 32 to 37 s
+   * - m020
+     - miter of ``nen_corr``, nothing hidden, tracker and taps shared,
+       k-induction to depth 2
+     - ``make mutant-miter ID=m020 TOP=nen_corr LIST=rtl/nen_lane.f DEPTH=2
+       BOXES="nen_corr_track* nen_corr_taps*"``
+     - 9 to 12 s
+   * - m032
+     - eqy on ``nen_acq_fft_rom``, 47 partitions, each proved by the sat
+       strategy
+     - ``make mutant-proof ID=m032 TOP=nen_acq_fft_rom
+       LIST=rtl/nen_acq_fft.f``
+     - 63 to 86 s
+   * - m033
+     - miter of ``nen_acq_replica`` with ``nen_code`` inside, ``chips_q`` and
+       ``out_value_o`` hidden, ``dv/mutants/m033_view.sv`` compared,
+       k-induction to depth 4
+     - ``make mutant-miter ID=m033 TOP=nen_acq_replica LIST=rtl/nen_acq.f
+       DEPTH=4 HIDE="chips_q out_value_o" VIEW=dv/mutants/m033_view.sv``
+     - 13 to 18 s
+
+Times are wall clock on the shared 8-core machine, with eqy at ``-j 2``
+(``EQUIV_JOBS=2``).
+
+Notes on each proof:
+
+* m007. ``cand_len_q`` reloads from the burst length on every clock edge after
+  reset, and an issue needs ``cand_valid_q``, which is low in the first cycle.
+  Depth 3 covers the cycle in which the two copies still differ.
+* m020. eqy on ``nen_corr`` splits the module into about 1,680 partitions
+  (1,346 of them bits of ``final_o``) at about 5 s each on this machine, far
+  past the time box, so we used the miter. With the sum equal to ``StepLimit``
+  both comparisons select ``StepLimit``, and nothing needs hiding.
+* m032. Every 7-bit index of bank 12 has its own case item, so the default is
+  never selected.
+* m033. This proof holds at the replica's valid-qualified outputs only. The
+  point value is compared while ``out_valid_o`` is asserted, and ``chips_q``
+  while the window holds unread chips (``chip_index_q`` differs from
+  ``chip_count_q``). With ``out_value_o`` compared raw the miter fails in step
+  2: the first job after reset enters ``ReplicaRun`` before its first fill
+  returns, and ``out_value_o`` shows ``chips_q[0]`` (+A in the original, -A in
+  the mutant) while ``out_valid_o`` is low. That the difference goes no
+  further is by reading. ``nen_acq_search`` passes ``replica_value`` to the
+  forward transform with ``forward_advance`` equal to ``replica_valid``, and
+  ``nen_acq_fft`` loads ``in_re_i`` only on a step, which needs ``advance_i``.
+
+To check the flows we also ran proofs that must not pass. A changed entry of
+bank 12 fails eqy. m034 (the inverted ``coded`` test of the replica) fails the
+m033 miter in step 2. A ``cand_len_q`` update changed to the length minus one
+and a ``StepLimit`` clamp changed to ``StepLimit - 1`` leave the m007 and m020
+miters undecided (the induction step fails).
+
+Faults
+------
+
 .. csv-table:: Deliberate RTL faults
    :header: "id", "unit", "file", "line", "old text", "new text", "test"
 

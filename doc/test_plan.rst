@@ -161,7 +161,8 @@ numbers (tasks order at depth 16, release at depth 12, wait at depth 24, and a c
 it takes about 15 minutes. ``make mutants`` runs the rows of ``doc/mutants.rst`` for the admitted units, each against
 its named test on a copy of the tree. ``dv/mutants/waived.txt`` holds at most two waivers with their reasons, and
 ``dv/mutants/known_survivors.txt`` lists each survivor that has neither a killing test nor an equivalence proof, as a
-known issue. ``make mutant-proof`` runs an eqy proof of one row, outside CI.
+known issue. ``dv/mutants/proved.txt`` lists the survivors proved equivalent, which pass. ``make mutant-proof`` runs an
+eqy proof of one row and ``make mutant-miter`` a SymbiYosys miter proof, both outside CI (``doc/mutants.rst``).
 
 Long runs
 ---------

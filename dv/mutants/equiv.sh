@@ -26,11 +26,17 @@ cat >"$out/$id.eqy" <<EQY
 read_slang -D SYNTHESIS -f $out/gold.f --top $top --keep-hierarchy
 ${boxes:+blackbox $boxes}
 prep -top $top
+memory_map -rom-only
 
 [gate]
 read_slang -D SYNTHESIS -f $out/gate.f --top $top --keep-hierarchy
 ${boxes:+blackbox $boxes}
 prep -top $top
+memory_map -rom-only
+
+[strategy sat]
+use sat
+depth 4
 
 [strategy sby]
 use sby

@@ -58,7 +58,7 @@ results=$(while IFS=$'\t' read -r -a row; do printf '%s\0' "${row[@]}"; done <<<
 # Text after the row id in a list file, empty when the id is not listed
 lookup() { awk -v id="$1" '$1 == id { $1 = ""; sub(/^ +/, ""); print }' "$2"; }
 
-killed=0 survived=0 waived=0 unmet=0 status=0
+killed=0 survived=0 waived=0 proved=0 unmet=0 status=0
 while IFS=$'\t' read -r id unit file line old new test; do
   outcome=$(awk -v id="$id" '$1 == id { print $2 }' <<<"$results")
   case $outcome in
@@ -66,7 +66,11 @@ while IFS=$'\t' read -r id unit file line old new test; do
     SURVIVED)
       known=$(lookup "$id" dv/mutants/known_survivors.txt)
       reason=$(lookup "$id" dv/mutants/waived.txt)
-      if [[ -n $known ]]; then
+      method=$(lookup "$id" dv/mutants/proved.txt)
+      if [[ -n $method ]]; then
+        proved=$((proved + 1))
+        outcome="SURVIVED (proved equivalent: $method)"
+      elif [[ -n $known ]]; then
         unmet=$((unmet + 1))
         outcome="SURVIVED (known issue: $known)"
       elif [[ -n $reason ]]; then
@@ -91,5 +95,5 @@ if ((waived > 2)); then
   status=1
 fi
 ((unmet > 0)) && echo "known surviving mutants, unmet: $unmet (dv/mutants/known_survivors.txt)"
-echo "$killed killed, $survived survived, $waived waived, logs in $out/<id>.log"
+echo "$killed killed, $survived survived, $waived waived, $proved proved equivalent, logs in $out/<id>.log"
 exit $status
