@@ -68,9 +68,19 @@ is compared, a pass shows that its mutated reset value reaches none of them.
        LIST=rtl/nen_acq_fft.f``
      - 63 to 86 s
    * - m033
-     - miter of ``nen_acq_replica`` with ``nen_code`` inside, ``chips_q`` and
-       ``out_value_o`` hidden, ``dv/mutants/m033_view.sv`` compared,
-       k-induction to depth 4
+     - miter of ``nen_acq_search`` (the replica with its only reader),
+       ``u_replica.chips_q`` hidden, ``dv/mutants/m033_view.sv`` compared,
+       RAMs, the inverse transform and the later stages shared, k-induction
+       to depth 4
+     - ``make mutant-miter ID=m033 TOP=nen_acq_search LIST=rtl/nen_acq.f
+       DEPTH=4 HIDE="u_replica.chips_q" VIEW=dv/mutants/m033_view.sv
+       BOXES="nen_ram_* nen_acq_wipe* nen_acq_spec* nen_acq_coh*
+       nen_acq_ncoh* nen_acq_peak* nen_acq_fft*u_inverse"``
+     - 4 min 17 s to 4 min 27 s
+   * - m033
+     - miter of ``nen_acq_replica`` alone at its valid-qualified outputs,
+       ``chips_q`` and ``out_value_o`` hidden, ``dv/mutants/m033_view.sv``
+       compared, k-induction to depth 4
      - ``make mutant-miter ID=m033 TOP=nen_acq_replica LIST=rtl/nen_acq.f
        DEPTH=4 HIDE="chips_q out_value_o" VIEW=dv/mutants/m033_view.sv``
      - 13 to 18 s
@@ -89,20 +99,21 @@ Notes on each proof:
   both comparisons select ``StepLimit``, and nothing needs hiding.
 * m032. Every 7-bit index of bank 12 has its own case item, so the default is
   never selected.
-* m033. This proof holds at the replica's valid-qualified outputs only. The
-  point value is compared while ``out_valid_o`` is asserted, and ``chips_q``
-  while the window holds unread chips (``chip_index_q`` differs from
-  ``chip_count_q``). With ``out_value_o`` compared raw the miter fails in step
-  2: the first job after reset enters ``ReplicaRun`` before its first fill
-  returns, and ``out_value_o`` shows ``chips_q[0]`` (+A in the original, -A in
-  the mutant) while ``out_valid_o`` is low. That the difference goes no
-  further is by reading. ``nen_acq_search`` passes ``replica_value`` to the
-  forward transform with ``forward_advance`` equal to ``replica_valid``, and
-  ``nen_acq_fft`` loads ``in_re_i`` only on a step, which needs ``advance_i``.
+* m033. ``out_value_o`` of the replica does differ. With it compared raw, the
+  replica miter fails in step 2: the first job after reset enters
+  ``ReplicaRun`` before its first fill returns, and ``out_value_o`` shows
+  ``chips_q[0]`` (+A in the original, -A in the mutant) while ``out_valid_o``
+  is low. The replica proof therefore compares the point value only while
+  ``out_valid_o`` is asserted, and ``chips_q`` only while the window holds
+  unread chips (``chip_index_q`` differs from ``chip_count_q``). The proof on
+  ``nen_acq_search`` needs no such qualification at its outputs. It holds the
+  forward transform, which registers ``replica_value`` only on a step, so every
+  register and output of the search, and every input of the shared boxes, is
+  equal in both copies.
 
 To check the flows we also ran proofs that must not pass. A changed entry of
-bank 12 fails eqy. m034 (the inverted ``coded`` test of the replica) fails the
-m033 miter in step 2. A ``cand_len_q`` update changed to the length minus one
+bank 12 fails eqy. m034 (the inverted ``coded`` test of the replica) fails both
+m033 miters in step 2. A ``cand_len_q`` update changed to the length minus one
 and a ``StepLimit`` clamp changed to ``StepLimit - 1`` leave the m007 and m020
 miters undecided (the induction step fails).
 

@@ -67,7 +67,7 @@ memory_map
 opt_clean
 ${hide:+delete -port $(for name in $hide; do printf '%s/w:%s ' "$top" "$name"; done)}
 expose -dff $top/w:*$hidden
-${view:+expose $top/w:u_seen.seen_*}
+${view:+expose $top/w:*u_seen.seen_*}
 ${boxes:+expose -evert $(for box in $boxes; do printf '%s/t:%s ' "$top" "$box"; done)}
 setundef -zero -init
 async2sync

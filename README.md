@@ -134,7 +134,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling and the register masks, which from reading change a few hundred cells at most and have not been synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
-- Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`), m033 only at the replica's valid-qualified outputs, with its consumer's use of the value checked by reading. The miter proofs start registers without a reset at zero in both copies.
+- Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - Coverage (90% of lines and branches) has not been measured.
 - Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared include, which only some benches use.
 - `make test` takes about 50 minutes, far past the ten-minute aim, because each top-level test builds its own Verilator model.
