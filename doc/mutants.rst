@@ -54,7 +54,7 @@ is compared, a pass shows that its mutated reset value reaches none of them.
        shared, k-induction to depth 3
      - ``make mutant-miter ID=m007 TOP=nen_dma_rings LIST=rtl/nen_dma.f
        DEPTH=3 HIDE="cand_len_q*" BOXES="nen_ram_1r1w*"``
-     - 32 to 37 s
+     - 32 to 38 s
    * - m020
      - miter of ``nen_corr``, nothing hidden, tracker and taps shared,
        k-induction to depth 2
