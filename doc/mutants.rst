@@ -19,7 +19,7 @@ proof as known issues, and is empty at present.
 
 We use eqy where its partitions finish within about 20 minutes
 (``make mutant-proof``). ``dv/mutants/equiv.sh`` maps ROMs to logic before the
-partitions are formed, because the smtbmc strategy cannot read the ROM cell that
+partitions are formed, because the sby strategy cannot handle the ROM cell that
 Yosys makes of a constant case statement. Where eqy cannot finish, or where the
 mutant changes a reset value, ``make mutant-miter`` builds a miter of the
 original and the mutated copy of the smallest module that holds the line and
