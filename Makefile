@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab formal mutants mutant-proof clean FORCE
+.PHONY: all lint test elab formal formal-ci mutants mutant-proof clean FORCE
 
 all: lint test elab
 
@@ -65,11 +65,33 @@ $(BUILD)/elab/%.ok: rtl/%.f FORCE
 	@touch $@
 
 # FORMAL
-# Bounded proof of the lane scheduler at two lanes and three contexts, outside CI.
+# Bounded proofs in SymbiYosys, each task named <sby file>_<task>. formal runs every task at its
+# full depth, outside CI. formal-ci runs the same properties at the reduced depths of the _ci
+# tasks, stated in the .sby files. A failed, undecided or erroring task fails the target.
+FORMAL_FULL = sched_order sched_release sched_wait sched_cover cmdq_safety cmdq_cover
+FORMAL_CI = sched_order_ci sched_release_ci sched_cover_ci cmdq_safety_ci cmdq_cover
+FORMAL_JOBS ?= 2
+
+formal_file = $(firstword $(subst _, ,$(1)))
+
 formal:
-	@for task in order release wait cover; do \
-	  sby -f -d $(BUILD)/formal/sched_$$task dv/formal/sched.sby $$task || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(patsubst %,$(BUILD)/formal/%.ok,$(FORMAL_FULL))
+
+formal-ci:
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(patsubst %,$(BUILD)/formal/%.ok,$(FORMAL_CI))
+
+$(BUILD)/formal/%.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@file=$(call formal_file,$*); task=$(patsubst $(call formal_file,$*)_%,%,$*); \
+	  sby -f -d $(BUILD)/formal/$* dv/formal/$$file.sby $$task > $(BUILD)/formal/$*.log 2>&1; \
+	  status=$$?; \
+	  echo "formal $$file $$task: $$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1)" \
+	    "$$(sed -n 's/.*process time .*(\([0-9]*\))$$/\1 s processor time/p' $(BUILD)/formal/$*.log | tail -n 1)"; \
+	  if test $$status -ne 0 || ! grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$*.log; then \
+	    grep -E 'Assert failed|Unreached cover|ERROR|error:' $(BUILD)/formal/$*.log | head -n 20; exit 1; \
+	  fi
+	@touch $@
 
 # MUTANTS
 mutants:

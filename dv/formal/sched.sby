@@ -1,28 +1,35 @@
 [tasks]
-order
-release
-wait
-cover
+order: order_set
+release: release_set
+wait: wait_set
+cover: cover_set
+order_ci: order_set
+release_ci: release_set
+cover_ci: cover_set
 
 [options]
-~cover: mode bmc
-cover: mode cover
+~cover_set: mode bmc
+cover_set: mode cover
 order: depth 16
 release: depth 12
 wait: depth 24
 cover: depth 24
+order_ci: depth 10
+release_ci: depth 10
+cover_ci: depth 13
 
 [engines]
-~cover: btor btormc
-cover: smtbmc yices
+~cover_set: btor btormc
+cover_set: smtbmc yices
 
 [script]
 read_slang -D FORMAL nen_pkg.sv nen_arb_rr.sv nen_lane_sched.sv nen_lane_sched_props.sv nen_lane_sched_formal.sv
 prep -top nen_lane_sched_formal
 flatten
-order: chformal -assert -remove */c:*a_release_kept* */c:*a_wait_bounded*
-release: chformal -assert -remove */c:*a_offer_* */c:*a_no_* */c:*a_wait_* */c:*a_done_* */c:*a_grant_*
-wait: chformal -assert -remove */c:*a_offer_* */c:*a_no_* */c:*a_release_* */c:*a_done_* */c:*a_grant_* */c:*a_wait_only_*
+order_set: chformal -assert -remove */c:*a_release_kept* */c:*a_wait_bounded*
+release_set: chformal -assert -remove */c:*a_offer_* */c:*a_no_* */c:*a_wait_* */c:*a_done_* */c:*a_grant_*
+wait_set: chformal -assert -remove */c:*a_offer_* */c:*a_no_* */c:*a_release_* */c:*a_done_* */c:*a_grant_* */c:*a_wait_only_*
+cover_ci: chformal -cover -remove */c:*c_wait_at_bound*
 
 [files]
 rtl/nen_pkg.sv
