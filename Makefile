@@ -69,7 +69,7 @@ $(BUILD)/elab/%.ok: rtl/%.f FORCE
 # full depth, outside CI. formal-ci runs the same properties at the reduced depths of the _ci
 # tasks, stated in the .sby files. A failed, undecided or erroring task fails the target.
 FORMAL_FULL = sched_order sched_release sched_wait sched_cover cmdq_safety cmdq_cover
-FORMAL_CI = sched_order_ci sched_release_ci sched_cover_ci cmdq_safety_ci cmdq_cover
+FORMAL_CI = cmdq_cover sched_release_ci sched_order_ci cmdq_safety_ci sched_cover_ci
 FORMAL_JOBS ?= 2
 
 formal_file = $(firstword $(subst _, ,$(1)))
@@ -89,7 +89,7 @@ $(BUILD)/formal/%.ok: FORCE
 	  echo "formal $$file $$task: $$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(BUILD)/formal/$*.log | tail -n 1)" \
 	    "$$(sed -n 's/.*process time .*(\([0-9]*\))$$/\1 s processor time/p' $(BUILD)/formal/$*.log | tail -n 1)"; \
 	  if test $$status -ne 0 || ! grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$*.log; then \
-	    grep -E 'Assert failed|Unreached cover|ERROR|error:' $(BUILD)/formal/$*.log | head -n 20; exit 1; \
+	    grep -E 'Assert failed|Unreached cover|ERROR|error:|summary:' $(BUILD)/formal/$*.log | tail -n 20; exit 1; \
 	  fi
 	@touch $@
 

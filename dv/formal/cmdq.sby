@@ -6,9 +6,11 @@ safety_ci: safety_set
 [options]
 safety_set: mode bmc
 cover: mode cover
-safety: depth 18
+safety: depth 20
 safety_ci: depth 13
 cover: depth 24
+safety_ci: timeout 600
+cover: timeout 600
 
 [engines]
 safety_set: btor btormc

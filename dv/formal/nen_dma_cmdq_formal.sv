@@ -2,12 +2,12 @@
 module nen_dma_cmdq_formal
   import nen_pkg::*;
 #(
-    // One band of two lanes with two contexts each, so two channels share a lane and its
-    // output register. Four store entries and four status entries.
-    parameter nen_cfg_t CFG = '{
+    parameter int unsigned LANES_PER_BAND = 2,
+    parameter int unsigned CONTEXTS_PER_LANE = 2,
+    localparam nen_cfg_t CFG = '{
         bands: 1,
-        lanes_per_band: 2,
-        contexts_per_lane: 2,
+        lanes_per_band: LANES_PER_BAND,
+        contexts_per_lane: CONTEXTS_PER_LANE,
         block_samples: 512,
         ring_blocks: 16,
         sample_fifo_depth: 8,
@@ -139,14 +139,15 @@ module nen_dma_cmdq_formal
   );
 
   // REACHABILITY
-  // second command of channel 1 presented, a flush returning two commands of channel 2, a
-  // rejection for a late index, a push refused with the store full, a lane outcome in the FIFO
+  // a command of channel 1 presented and flushed with a second one behind it, its second command
+  // presented, two of its commands flushed, a rejection for a late index, a refused push, and a
+  // lane outcome in the FIFO
   logic [1:0] presented_count_q = '0;
   logic [1:0] flushed_count_q = '0;
 
   always_ff @(posedge clk_i) begin
     if (u_props.raised[1] && presented_count_q != '1) presented_count_q <= presented_count_q + 1'b1;
-    if (u_props.flush_status && status_event && u_dut.status_in.channel == 7'd2
+    if (u_props.flush_status && status_event && u_dut.status_in.channel == 7'd1
         && flushed_count_q != '1) begin
       flushed_count_q <= flushed_count_q + 1'b1;
     end
@@ -157,6 +158,14 @@ module nen_dma_cmdq_formal
 
   c_two_flushed :
   cover property (@(posedge clk_i) disable iff (!rst_ni) flushed_count_q == 2'd2);
+
+  c_present_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_props.raised[1] && u_props.count_m[1] >= 3'd2);
+
+  c_flush_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_props.flush_status && u_dut.status_in.channel == 7'd1 && u_props.count_m[1] >= 3'd2);
 
   c_not_after :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -59,10 +59,12 @@ module nen_dma_cmdq_props
     return result;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_outcome(cmd_status_t status, nco_cmd_t command);
     return status.tag == command.tag && status.channel == command.channel
         && status.index == command.index;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // PORT EVENTS
@@ -252,6 +254,8 @@ module nen_dma_cmdq_props
     end
   end
 
+  // The single-expression forms below are read by the proof only.
+  /* verilator lint_off UNUSEDSIGNAL */
   // ==========================================================================
   // CHECKED EXPRESSIONS
   // ==========================================================================
@@ -352,6 +356,8 @@ module nen_dma_cmdq_props
         channel, l
     ) && lane_holds_m[channel] != '0);
   end
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifdef FORMAL
   e_push_legal :

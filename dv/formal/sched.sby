@@ -17,6 +17,9 @@ cover: depth 24
 order_ci: depth 10
 release_ci: depth 10
 cover_ci: depth 13
+order_ci: timeout 600
+release_ci: timeout 600
+cover_ci: timeout 600
 
 [engines]
 ~cover_set: btor btormc
