@@ -46,7 +46,7 @@ row whose test does not exist yet says so.
      - The only ready context was dispatched again before its previous pass had been written back, and ran from NCO
        state 512 samples old.
      - A context with a pass in flight is not ready.
-     - ``sched_unit`` (a lone context five blocks behind the writer), and the bounded proof ``make formal`` (task order, depth 16, outside CI).
+     - ``sched_unit`` (a lone context five blocks behind the writer), and the bounded proof ``make formal`` (task order, depth 16, and depth 10 in CI).
    * - R6
      - medium
      - A -0.4 chip command needed a chip already dropped from the window, and a +15 chip command read chips never

@@ -782,6 +782,12 @@ Sixteen cycles hold three complete rounds of offer, pass, ``done`` and the next 
 release check falls at step 8, so the release task covers its first five checked cycles. The release task also
 passed at 16 cycles, in 18 minutes of processor time, which is too long to run on every change.
 
+CI runs a slice of the same tasks (``make formal-ci``): order and release at 10 cycles, and the cover task at 13 cycles
+without the wait cover, in 38 s, 42 s and 6 s of processor time. The cover run reaches a resumed offer at step 11
+and a second pass at step 12, so the slice checks the first round of each context and the first two release checks,
+and the later rounds are left to the full depths. The wait task is left out of the slice, because its bound is first
+reached at step 20 and the full task takes 6 minutes of processor time.
+
 The scheduler testbench runs three lanes of twelve contexts against behavioural lanes (a pass takes its samples at two
 per cycle plus 4 to 16 cycles, and the lane takes its next dispatch in the last 32 cycles of the running pass), loop
 updates 30 to 1,530 cycles after their dump, and a writer publishing one block every 4,096 cycles, then every 4,095.6

@@ -47,7 +47,7 @@ of 72 channels and a 2 ms slice of the all-channel run pass at the top level aga
 | `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and unit-tested, top-level test failing |
 | `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak and decision | built, tested bit-exact, target cycle count met |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested |
-| `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested |
+| `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested |
 | `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, top-level tests partly passing |
 
@@ -81,7 +81,8 @@ scripts are expected on the path.
 | `make test T=name` | one test |
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate RTL faults of `doc/mutants.rst` for the admitted units, each applied to a copy |
-| `make formal` | the bounded scheduler proof in SymbiYosys (outside CI, about 15 minutes) |
+| `make formal` | the bounded proofs of the lane scheduler and the NCO command queue in SymbiYosys at full depth (outside CI) |
+| `make formal-ci` | the same properties at reduced depths, two tasks at a time (in CI, 4 min 20 s of processor time) |
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
@@ -132,7 +133,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling and the register masks, which from reading change a few hundred cells at most and have not been synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
-- The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
+- Both proofs are bounded: the scheduler at depths 16, 12 and 24 with 12-bit block numbers (an unbounded abc pdr run had not finished after 25 minutes), the command queue at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs them at depths 10, 10 and 13 and leaves out the scheduler's wait bound, which is first reached at step 20.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
 - Coverage (90% of lines and branches) has not been measured.
 - Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared include, which only some benches use.
