@@ -271,3 +271,78 @@ commands, and hold at most two commands per channel. It checks every outcome and
 at once, a saturated channel (no other channel waits more than 40 cycles), the exact SLVERR of the 65th reservation,
 flushes by stop, start and band time loss, pushes racing flushes, and a reset in mid-operation followed by a push in
 the first cycle after it.
+
+Command queue proof
+~~~~~~~~~~~~~~~~~~~
+
+SymbiYosys checks the command queue (``dv/formal/cmdq.sby``) at one band of two lanes with two contexts each, so four
+channels share two lane output registers, with four store entries, four status entries and two shadow slots. The
+host, the lanes and the channel events are free inputs, held only to one push at a time, events for existing
+channels, and lanes that answer only commands they took. The command fields that the queue checks or orders by are
+free: the channel, a 2-bit tag, two bits on each side of the split index compare, and a code-phase adjustment at and
+around both limits. The other fields are zero. A reset in mid-operation is left to the testbench.
+
+The checker ``nen_dma_cmdq_props`` keeps its own list per channel in push order, built from the ports and the status
+FIFO input. It is bound to the queue in ``dma_cmdq``, where the same properties run as concurrent SVA at full size
+against the lane models. A command whose push is being decided when a flush of its channel arrives may be flushed or
+kept, so the checker accepts either, and it leaves the previous-index check of that channel open until the next
+accepted push.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property (proof, SVA)
+     - Meaning
+   * - ``a_present_head``, ``PresentHead``
+     - a command presented to a lane is the head of its channel's list, on the channel's own lane, and not one that
+       a flush owes
+   * - ``a_flush_head``, ``FlushHead``
+     - a flushed outcome is the head of its channel's list
+   * - ``a_reject_once``, ``RejectOnce``
+     - a rejection at push belongs to the push being decided, comes once, and names the first check that fails
+   * - ``a_push_decided``, ``PushDecided``
+     - a push is refused exactly when every status entry is reserved or the store is full, a refused push leaves no
+       outcome, and an accepted command passes every check
+   * - ``a_lane_passed``, ``LanePassed``
+     - a lane outcome enters the status FIFO unchanged in the cycle the lane hands it over, one per cycle
+   * - ``a_fifo_order``, ``FifoOrder``, ``FifoRoom``
+     - the FIFO head is the oldest outcome not yet popped, and no outcome enters a full FIFO
+   * - ``a_slots_bound``, ``SlotsBound``
+     - no channel has more than two commands presented and not yet answered
+
+Taken together, within the depth no command leaves its list twice or out of push order, no status enters the FIFO
+that does not belong to a command, and no push gets a second outcome. That every command does get its status in the
+end is a progress claim. It is not proved, because this chapter sets no bound on it, and the testbench measures the
+longest wait instead.
+
+The proof is bounded. A lane outcome first enters the FIFO at step 12, a late-index rejection at step 14, and a
+command presented or flushed with a second one of its channel behind it at step 19. The full depth of 20 cycles
+therefore checks the order within a channel, while the CI depth of 13 checks the first command of each channel, the
+channel and adjustment rejections, lane outcomes and the FIFO. A second command of one channel reaches its lane at
+step 20 and a second flushed command at step 22, beyond both depths, where only the testbench checks them. Each BMC
+step costs more than the one before it (on the loaded machine of the measurements, step 12 took 51 s and step 19
+about 5 minutes of wall clock), so the depth stops at 20.
+
+A fault planted in a copy of the RTL (a dispatch that a flush aborted still raises the lane's valid) fails the CI task
+at step 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine, depth
+     - Result
+     - Processor time, wall clock
+   * - ``safety``
+     - btormc, 20 cycles
+     - pass
+     - 12 min 44 s, 21 min 25 s
+   * - ``safety_ci``
+     - btormc, 13 cycles
+     - pass
+     - 38 s, 1 min 36 s
+   * - ``cover``
+     - smtbmc with yices, 24 cycles
+     - all seven reached (steps 12 to 22)
+     - 2 min 1 s, 6 min 55 s
+

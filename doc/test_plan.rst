@@ -66,7 +66,7 @@ Unit tests
    * - ``dma_rings``
      - AXI4 bursts against their limits (length, 4 KB, ring end, four outstanding), publication after OKAY only, every record and sequence number, drops on a full ring, halt on SLVERR and recovery, reset in mid-traffic.
    * - ``dma_cmdq``
-     - Command queue with six lane models: every outcome and its order, a saturated channel not blocking others (R3), SLVERR on the 65th reservation (P4), flushes on stop, start and time loss in every cycle of a dispatch (P2), reset.
+     - Command queue with six lane models: every outcome and its order, a saturated channel not blocking others (R3), SLVERR on the 65th reservation (P4), flushes on stop, start and time loss in every cycle of a dispatch (P2), reset, and the command queue proof's properties bound in as concurrent SVA.
    * - ``regs_map``
      - ``nen_regs`` and ``nen_regs_chan`` alone against their headers (SLVERR cases, interrupts, snapshot, commits, reset
        in mid-write with a read in the first cycle after it), then all 487 registers of the four headers through the
@@ -156,9 +156,59 @@ Unit tests
 Formal and mutants
 ------------------
 
-``make formal`` runs the bounded proof of the lane scheduler at two lanes and three contexts with 12-bit block
-numbers (tasks order at depth 16, release at depth 12, wait at depth 24, and a cover run). It is outside CI because
-it takes about 15 minutes. ``make mutants`` runs the rows of ``doc/mutants.rst`` for the admitted units, each against
+Both proofs are bounded. ``make formal`` runs every task at its full depth, outside CI. ``make formal-ci`` runs in CI
+after ``make elab`` and checks the same properties at reduced depths, two tasks at a time. A task that fails, errors
+or ends undecided fails either target. The properties are written once as single-expression assertions for the proof
+and once as concurrent SVA, which the unit's testbench runs at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof, size
+     - Task
+     - Properties
+     - Depth, full and CI
+     - Processor time, full and CI
+   * - lane scheduler, two lanes of three contexts, 12-bit block numbers
+     - ``order``
+     - no dispatch of a context with a pass in flight, every offer at the context's cursor with the right ``resume``
+     - 16, 10
+     - 3 min 35 s, 38 s
+   * -
+     - ``release``
+     - no release past a block that a context still needs
+     - 12, 10
+     - 3 min 23 s, 42 s
+   * -
+     - ``wait``
+     - at most five passes of other contexts ahead of the oldest ready context
+     - 24, not in CI
+     - 4 min 39 s
+   * -
+     - ``cover``
+     - a second pass, a resumed offer, a live release check, a context passed over five times (step 20)
+     - 24, 13 without the last
+     - 1 min 23 s, 6 s
+   * - command queue, four channels on two lanes, four store and four status entries
+     - ``safety``
+     - presentation and flush at the head of each channel's list, at most one outcome per push, refusal exactly
+       when full, lane outcomes passed unchanged, status FIFO order, at most two slots per channel
+     - 20, 13
+     - 12 min 44 s, 38 s
+   * -
+     - ``cover``
+     - a lane outcome in the FIFO (step 12), a late-index rejection (14), a refused push (17), a command presented
+       and one flushed with a second of its channel behind it (19), a second command of one channel presented (20),
+       and two of one channel flushed (22)
+     - 24, 24
+     - 2 min 1 s, 2 min 16 s
+
+The ``wait`` task stays out of the CI slice because its bound is first reached at step 20, and a depth that could see
+it broken costs minutes of processor time. The times were measured on a shared 8-core machine under heavy load, where
+``make formal-ci`` took 5 min 34 s with two tasks at a time (4 min 20 s of processor time). The scheduler chapter
+and the DMA chapter say what each depth reaches.
+
+``make mutants`` runs the rows of ``doc/mutants.rst`` for the admitted units, each against
 its named test on a copy of the tree. ``dv/mutants/waived.txt`` holds at most two waivers with their reasons, and
 ``dv/mutants/known_survivors.txt`` lists each survivor that has neither a killing test nor an equivalence proof, as a
 known issue. ``make mutant-proof`` runs an eqy proof of one row, outside CI.
