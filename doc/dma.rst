@@ -324,7 +324,7 @@ step costs more than the one before it (on the loaded machine of the measurement
 about 5 minutes of wall clock), so the depth stops at 20.
 
 A fault planted in a copy of the RTL (a dispatch that a flush aborted still raises the lane's valid) fails the CI task
-at step 11.
+at step 11, and fails ``dma_cmdq`` on ``PresentHead`` before the testbench's own checks see it.
 
 .. list-table::
    :header-rows: 1
