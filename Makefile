@@ -18,7 +18,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab formal mutants mutant-proof clean FORCE
+.PHONY: all lint test elab coverage formal mutants mutant-proof clean FORCE
 
 all: lint test elab
 
@@ -63,6 +63,19 @@ $(BUILD)/elab/%.ok: rtl/%.f FORCE
 	    END { exit bad }' $(@D)/$*.$$top.il || exit 1; \
 	done
 	@touch $@
+
+# COVERAGE
+# Line and branch coverage of the unit tests, built apart in $(BUILD)/coverage. The top-level
+# tests stay out because each takes 15 to 30 minutes to build with coverage.
+COVERAGE_BUILD = $(BUILD)/coverage
+COVERAGE_TESTS ?= $(shell dv/coverage.sh tests)
+
+coverage:
+	@rm -f $(COVERAGE_BUILD)/tests/*.result $(COVERAGE_BUILD)/tests/*.dat
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) COVERAGE=1 \
+	  $(patsubst %,$(COVERAGE_BUILD)/tests/%.result,$(COVERAGE_TESTS)) || true
+	@status=0; BUILD=$(COVERAGE_BUILD) dv/run_tests.sh summary $(COVERAGE_TESTS) || status=1; \
+	  dv/coverage.sh report $(COVERAGE_BUILD) $(COVERAGE_TESTS) || status=1; exit $$status
 
 # FORMAL
 # Bounded proof of the lane scheduler at two lanes and three contexts, outside CI.

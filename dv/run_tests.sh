@@ -6,6 +6,7 @@ seed=${SEED:-1}
 limit=${TEST_TIMEOUT:-1800}
 build_jobs=${BUILD_JOBS:-2}
 verilator=${VERILATOR:-verilator}
+coverage=${COVERAGE:-}
 
 run_one() {
   local name=$1 dir=dv/tb/$1 log=$build/$1.log result=$build/$1.result
@@ -16,9 +17,10 @@ run_one() {
     if [[ -f $dir/tb.f ]]; then
       "$verilator" --binary --timing --assert -Wall -Wno-fatal \
         --x-initial unique --x-assign unique -O2 --timescale 1ns/1ps \
-        --build-jobs "$build_jobs" -Mdir "$build/$name" -o "V$name" \
+        --build-jobs "$build_jobs" -Mdir "$build/$name" -o "V$name" ${coverage:+--coverage-line} \
         -f "$dir/tb.f" || exit 10
-      timeout "$limit" "$build/$name/V$name" +verilator+rand+reset+2 +verilator+seed+"$seed"
+      timeout "$limit" "$build/$name/V$name" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        ${coverage:+"+verilator+coverage+file+$build/$name.dat"}
     elif [[ -f $dir/test.py ]]; then
       timeout "$limit" python3 "$dir/test.py"
     else
