@@ -36,25 +36,52 @@ report() {
   done
   ((${#data[@]} > 0)) && verilator_coverage --write "$out/all.dat" "${data[@]}" || return 1
 
-  # Keep the points of rtl/ that no exclusion names
+  # Points of rtl/ that no exclusion names, merged over instances
   awk -v exclusions="$exclusions" '
+    function exclude(path, from, to, checked) {
+      count++
+      file[count] = path
+      first[count] = from
+      last[count] = to
+      check[count] = checked
+    }
     BEGIN {
       while ((getline entry < exclusions) > 0) {
         if (entry ~ /^[[:space:]]*(#|$)/) continue
         split(entry, field, " ")
-        if (field[2] != "all" && field[2] !~ /^[0-9]+(-[0-9]+)?$/ || entry !~ /^[^ ]+ [^ ]+ +[^ ]/) {
+        if (field[2] !~ /^(all|assertions|[0-9]+(-[0-9]+)?|\/.+\/)$/ || entry !~ /^[^ ]+ [^ ]+ +[^ ]/) {
           print "coverage: exclusion without a range and reason: " entry > "/dev/stderr"
-          exit 1
+          bad = 1
+          exit
         }
-        if (system("test -f " field[1])) {
+        if (system("test -e " field[1])) {
           print "coverage: exclusion of a missing file: " entry > "/dev/stderr"
-          exit 1
+          bad = 1
+          exit
         }
-        count++
-        file[count] = field[1]
         split(field[2], range, "-")
-        first[count] = field[2] == "all" ? 0 : range[1]
-        last[count] = field[2] == "all" ? 1e9 : (2 in range ? range[2] : range[1])
+        if (field[2] == "all") exclude(field[1], 0, 1e9, 0)
+        else if (field[2] ~ /^[0-9]/) exclude(field[1], range[1], 2 in range ? range[2] : range[1], 1)
+        else {
+          # sections from an ASSERTIONS banner to its `endif, or lines matching /regex/
+          pattern = substr(field[2], 2, length(field[2]) - 2)
+          lister = "find " field[1] " -name \"*.sv\" | sort"
+          while ((lister | getline path) > 0) {
+            line = banner = 0
+            while ((getline text < path) > 0) {
+              line++
+              if (field[2] != "assertions") {
+                if (text ~ pattern) exclude(path, line, line, 0)
+              } else if (text ~ /\/\/ ASSERTIONS/) banner = line
+              else if (banner && text ~ /^`endif/) {
+                exclude(path, banner, line, 0)
+                banner = 0
+              }
+            }
+            close(path)
+          }
+          close(lister)
+        }
       }
     }
     !/^C / { print; next }
@@ -66,10 +93,27 @@ report() {
       }
       if (key["f"] !~ /^rtl\//) next
       for (i = 1; i <= count; i++) {
-        if (key["f"] == file[i] && key["l"] >= first[i] && key["l"] <= last[i]) next
+        if (key["f"] == file[i] && key["l"] >= first[i] && key["l"] <= last[i]) {
+          used[i] = 1
+          next
+        }
       }
-      print
-    }' "$out/all.dat" >"$out/rtl.dat" || return 1
+      sub(/\001h\002[^\047]*/, "")
+      match($0, /\001page\002[^\001]*/)
+      page = substr($0, RSTART, RLENGTH)
+      sub(/__.*/, "", page)
+      print substr($0, 1, RSTART - 1) page substr($0, RSTART + RLENGTH)
+    }
+    END {
+      for (i = 1; i <= count && !bad; i++) {
+        if (check[i] && !used[i]) {
+          print "coverage: exclusion " file[i] " " first[i] "-" last[i] " names no point" > "/dev/stderr"
+          bad = 1
+        }
+      }
+      exit bad
+    }' "$out/all.dat" >"$out/points.dat" || return 1
+  verilator_coverage --write "$out/rtl.dat" "$out/points.dat" || return 1
 
   # Per-file table, worst first
   awk '
@@ -86,7 +130,7 @@ report() {
     }
     function percent(f, t) {
       return total[f, t] ? sprintf("%5.1f%% %5d/%-5d", 100 * hit[f, t] / total[f, t], hit[f, t], total[f, t]) \
-        : sprintf("%19s", "-")
+        : sprintf("%18s", "-")
     }
     END {
       for (f in files) {
@@ -95,7 +139,7 @@ report() {
         printf "%7.3f %-40s %s  %s\n", 100 * covered / points, f, percent(f, "line"), percent(f, "branch")
       }
     }' "$out/rtl.dat" | sort -n | cut -c9- >"$out/files.txt"
-  printf '%-40s %-19s  %s\n' "File" "Lines" "Branches"
+  printf '%-40s %-18s  %s\n' "File" "Lines" "Branches"
   cat "$out/files.txt"
 
   # Every RTL file has points or an exclusion
@@ -105,7 +149,7 @@ report() {
   done
 
   # Totals from verilator_coverage
-  verilator_coverage --annotate "$out/annotate" --annotate-points "$out/rtl.dat" >/dev/null || status=1
+  verilator_coverage --annotate "$out/annotate" --annotate-min 1 --annotate-points "$out/rtl.dat" >/dev/null || status=1
   verilator_coverage --report summary "$out/rtl.dat" >"$out/summary.txt" || return 1
   awk -v target="$target" '
     $1 == "line" || $1 == "branch" {
