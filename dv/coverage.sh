@@ -142,9 +142,9 @@ report() {
   printf '%-40s %-18s  %s\n' "File" "Lines" "Branches"
   cat "$out/files.txt"
 
-  # Every RTL file has points or an exclusion
+  # Every RTL file is measured or excluded
   for name in $(find rtl -name '*.sv' | sort); do
-    grep -q "^$name " "$out/files.txt" || awk -v f="$name" '$1 == f && $2 == "all" { found = 1 }
+    grep -qF "f"$'\002'"$name"$'\001' "$out/all.dat" || awk -v f="$name" '$1 == f && $2 == "all" { found = 1 }
       END { exit !found }' "$exclusions" || { echo "coverage: no points and no exclusion for $name"; status=1; }
   done
 
@@ -157,6 +157,7 @@ report() {
       points = $0
       sub(/.*\( */, "", points)
       sub(/\).*/, "", points)
+      gsub(/ /, "", points)
       split(points, count, "/")
       printf "rtl/ %s coverage %s %s points (target %d%%)\n", $1, $3, points, target
       if (count[2] == 0 || count[1] < target / 100 * count[2]) low = 1
