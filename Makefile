@@ -66,7 +66,7 @@ $(BUILD)/elab/%.ok: rtl/%.f FORCE
 
 # COVERAGE
 # Line and branch coverage of the unit tests, built apart in $(BUILD)/coverage. The top-level
-# tests stay out because each takes 15 to 30 minutes to build with coverage.
+# tests stay out because each takes 15 to 30 minutes to build.
 COVERAGE_BUILD = $(BUILD)/coverage
 COVERAGE_TESTS ?= $(shell dv/coverage.sh tests)
 

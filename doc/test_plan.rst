@@ -163,6 +163,28 @@ its named test on a copy of the tree. ``dv/mutants/waived.txt`` holds at most tw
 ``dv/mutants/known_survivors.txt`` lists each survivor that has neither a killing test nor an equivalence proof, as a
 known issue. ``make mutant-proof`` runs an eqy proof of one row, outside CI.
 
+Coverage
+--------
+
+``make coverage`` builds the unit tests again with Verilator's ``--coverage-line`` in ``build/coverage``, runs them
+with the seeds and plusargs of ``make test``, merges their data with ``verilator_coverage`` and prints one row per RTL
+file and the totals over ``rtl/``. The unit tests are the ``dv/tb`` benches whose build does not reach
+``rtl/nen_top.f``. The top-level tests and ``regs_map`` stay out, because each takes 15 to 30 minutes to build, so the
+files only they build are excluded. The target fails if a test fails, if an RTL file has neither points nor an
+exclusion, or if line or branch coverage is below 90%.
+
+We count Verilator's own points. A line point is a statement block (a process or function body, a ``case`` item, an
+arm of an ``else if`` chain), and a branch point is one side of an ``if`` or of a ``?:``. A point counts once per
+source position, covered when any instance reaches it. We leave out ``--coverage-expr``, because it adds term coverage
+of the conditions and no branch points in this version.
+
+Every exclusion is a line of ``dv/coverage_exclude.txt`` with its reason: a whole file, a line range, each assertion
+section (from its ``ASSERTIONS`` banner to its ``endif``), or each line matching a pattern. The report goes to
+``build/coverage/report``, with sources annotated by ``verilator_coverage`` where a point was missed.
+
+The cover points of this plan (the corner cases named in the rows above) are checked by the directed tests that name
+them. They are not collected as functional coverage, because the benches hold no ``covergroup`` or ``cover property``.
+
 Long runs
 ---------
 

@@ -81,6 +81,7 @@ scripts are expected on the path.
 | `make test T=name` | one test |
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate RTL faults of `doc/mutants.rst` for the admitted units, each applied to a copy |
+| `make coverage` | line and branch coverage of the unit tests over `rtl/`, with the exclusions of `dv/coverage_exclude.txt`, failing below 90% (outside CI, about an hour at `JOBS=2`) |
 | `make formal` | the bounded scheduler proof in SymbiYosys (outside CI, about 15 minutes) |
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
@@ -116,6 +117,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
+| line and branch coverage of `rtl/` by the 40 unit tests, after exclusions | 96.9% of 1,209 line points, 98.6% of 1,616 branch points | 90% of lines and branches | `make coverage` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
 Only `nen_fe` has been laid out.
@@ -134,7 +136,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
-- Coverage (90% of lines and branches) has not been measured.
+- `make coverage` measures only the 40 unit tests, the `dv/tb` benches whose build does not reach `rtl/nen_top.f`. The top-level tests and `regs_map` stay out because each takes 15 to 30 minutes to build, so `nen_top`, `nen_band`, `nen_lane_crossing`, `nen_axil_demux` and the four `nen_regs_chan` files are excluded unmeasured, and `nen_regs` reaches only 70.6% of its line points. The test plan's cover points are checked by directed tests but not collected as functional coverage.
 - Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared include, which only some benches use.
 - `make test` takes about 50 minutes, far past the ten-minute aim, because each top-level test builds its own Verilator model.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
