@@ -81,7 +81,7 @@ scripts are expected on the path.
 | `make test T=name` | one test |
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate RTL faults of `doc/mutants.rst` for the admitted units, each applied to a copy |
-| `make coverage` | line and branch coverage of the unit tests over `rtl/`, with the exclusions of `dv/coverage_exclude.txt`, failing below 90% (outside CI, about an hour at `JOBS=2`) |
+| `make coverage` | line and branch coverage of the unit tests over `rtl/`, with the exclusions of `dv/coverage_exclude.txt`, failing below 90% (outside CI, about an hour at `JOBS=2` from an empty build folder) |
 | `make formal` | the bounded scheduler proof in SymbiYosys (outside CI, about 15 minutes) |
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI) |
