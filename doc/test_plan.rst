@@ -170,8 +170,8 @@ Coverage
 with the seeds and plusargs of ``make test``, merges their data with ``verilator_coverage`` and prints one row per RTL
 file and the totals over ``rtl/``. The unit tests are the ``dv/tb`` benches whose build does not reach
 ``rtl/nen_top.f``. The top-level tests and ``regs_map`` stay out, because each takes 15 to 30 minutes to build, so the
-files only they build are excluded. The target fails if a test fails, if an RTL file has neither points nor an
-exclusion, or if line or branch coverage is below 90%.
+files only they build are excluded. The target fails if a test fails that ``dv/known_failures.txt`` does not list, if
+an RTL file has neither points nor an exclusion, or if line or branch coverage is below 90%.
 
 We count Verilator's own points. A line point is a statement block (a process or function body, a ``case`` item, an
 arm of an ``else if`` chain), and a branch point is one side of an ``if`` or of a ``?:``. A point counts once per
