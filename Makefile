@@ -183,13 +183,17 @@ top-r1:
 # Bit synchronization and data-bit extraction at the top level on 50 bit/s data (the data bits are
 # 20 ms long and the top level simulates about 25 us per second, so this takes about an hour), and
 # beside it the C/N0 of the model chain over windows of 4,096 dumps at 1 ms and 512 dumps at 20 ms.
+# Every chain signal has its own sample stream, so the chain runs as five processes of one 1 ms and
+# one 20 ms signal each with the same results as one process.
+CHAIN_GROUPS = 021 042 084 108 210
 top-lock-long:
 	@mkdir -p $(LONG_DIR)
 	@$(call long_build,top_lock)
 	@$(call long_run,top_lock) +long > $(LONG_DIR)/top_lock_long.log 2>&1 & \
-	  $(call long_run,top_lock) +cn0_model > $(LONG_DIR)/top_lock_cn0.log 2>&1 & \
-	  wait
-	@status=0; for log in $(LONG_DIR)/top_lock_long.log $(LONG_DIR)/top_lock_cn0.log; do \
+	  for group in $(CHAIN_GROUPS); do \
+	    $(call long_run,top_lock) +cn0_model +chain_signals=$$group > $(LONG_DIR)/top_lock_cn0_$$group.log 2>&1 & \
+	  done; wait
+	@status=0; for log in $(LONG_DIR)/top_lock_long.log $(foreach g,$(CHAIN_GROUPS),$(LONG_DIR)/top_lock_cn0_$(g).log); do \
 	  grep -E '^(channel|C/N0 chain [0-9]|[0-9]+ polls)' $$log; grep -qxE 'PASS[[:space:]]*' $$log || \
 	  { tail -n 5 $$log; status=1; }; \
 	done; exit $$status

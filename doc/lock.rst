@@ -175,8 +175,37 @@ after the restart dump, so that is the settling time. Shorter windows can be set
 ``1 / sqrt(2^k)``. At 20 ms the noise-tap power sets it (one standard deviation is about 0.2 dB at 512 dumps). At
 1 ms and 30 dB-Hz the noise in the prompt power dominates, and the spread is about 0.2 dB at 4,096 dumps.
 
-The noise tap must sit at an autocorrelation null and see the same samples as the prompt, so that its noise power
-equals the prompt's. The sample rate is taken as 48 MS/s, and 100 ppm changes the estimate by 0.0004 dB.
+The sample rate is taken as 48 MS/s, and 100 ppm changes the estimate by 0.0004 dB.
+
+Reference
+~~~~~~~~~
+
+The 1 dB is measured against the C/N0 of the signal alone in thermal noise, as the IF generator sets it ahead of
+the 4-bit converter. The estimator divides the prompt power less the noise-tap power by the noise-tap power, so it
+reports the signal against everything the despreading leaves uncorrelated: thermal noise, quantization noise and the
+cross-correlation of every other signal in the band. That is the effective C/N0 of spread-spectrum theory,
+``C / (N0 + I0)``, and it is the figure that sets tracking and data performance, so the estimator must report it.
+What separates it from the set value belongs to the signal environment, and the limit is stated without it.
+
+* The 4-bit converter at the generator's AGC level (2.5 steps RMS, rounded, -8 to 7) loses 0.06 dB on Gaussian
+  noise, and the front end passes its samples unchanged at gain 32. This loss lies inside the 1 dB.
+* Every other C/A signal raises the noise density by ``kappa C``, where ``kappa = 2 / (3 Rc)``, -61.9 dB/Hz, is the
+  spectral separation coefficient of two C/A codes with the smooth BPSK spectrum. A 50 dB-Hz signal therefore raises
+  the floor of every other channel by 6.5% (0.27 dB) at any integration.
+* When two signals differ in Doppler by a whole multiple of 1 kHz, their line spectra coincide and an integration of
+  ``T`` adds the cross-correlation coherently, up to ``T / 1 ms`` times more. Receivers treat this as a
+  cross-correlation hazard with a check of their own.
+
+Noise tap placement
+~~~~~~~~~~~~~~~~~~~
+
+The noise tap must see the same samples as the prompt and sit at a null of the code's autocorrelation, where the
+periodic autocorrelation of a C/A code is -1/1023. A C/A code takes that value at about half of the offsets and
+-65/1023 or 63/1023 at the others, only 24 dB below the peak. At 4 chips, for example, PRNs 2, 3, 4 and 9 have
+-65/1023, and at 45 dB-Hz and 20 ms the side lobe then puts 2.6 times the noise power into the tap, so the estimate
+reads 5.5 dB low. Software therefore places the tap per code, at a whole number of chips ``d`` from 2 to 4 (the
+lane's reach) where the autocorrelation is -1/1023 at ``d - 1``, ``d`` and ``d + 1``, or at ``d`` alone where no
+such ``d`` exists. For PRNs 1 to 10 this gives 4, 2, 2, 3, 3, 4, 4, 4, 2 and 4 chips.
 
 Data-bit record
 ---------------
@@ -429,7 +458,11 @@ the loss, and the registers show it 17 cycles after that dump.
 The 1 dB limit on C/N0 cannot be checked on the RTL at the top level: one window of 4,096 dumps at 1 ms is 4.1 s
 of samples, about 45 hours of top-level simulation at 25 us per second. ``top_lock`` therefore uses windows of two
 dumps and holds the RTL bit-exact to the reference on every dump, and ``make top-lock-long`` runs the same chain
-of models (IF generator, front-end, lane, loop and lock models) for full windows and checks the limit there.
+of models (IF generator, front-end, lane, loop and lock models) for full windows and checks the limit there. In that
+chain every signal has its own sample stream (generator noise, front end and ring), so the reference above holds,
+and the five pairs of one 1 ms and one 20 ms signal run as separate processes. With ``+chain_shared`` all ten
+signals share one band, which measures what the other signals cost. Both benches place the noise tap by the rule
+above.
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +484,7 @@ of models (IF generator, front-end, lane, loop and lock models) for full windows
      - ``top_lock``
      - ``make test``
    * - C/N0 within 1 dB of the set value in every window of 4,096 dumps at 1 ms and 512 dumps at 20 ms, 30 to
-       50 dB-Hz
+       50 dB-Hz, each signal alone in its band
      - model chain, ``top_lock +cn0_model``
      - ``make top-lock-long``
    * - bit sync on the 50 dB-Hz signal carrying 50 bit/s data, every extracted bit equal to the generated bit up to

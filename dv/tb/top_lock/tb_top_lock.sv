@@ -536,47 +536,92 @@ module tb_top_lock;
       '{2, 3}
   };
   localparam int ChainPeriods[ChainSignals] = '{1, 1, 1, 1, 1, 20, 20, 20, 20, 20};
-  localparam int ChainWindow[ChainSignals] = '{12, 12, 12, 12, 12, 9, 9, 9, 9, 9};
+  localparam int ChainShortWindow = 12;  // 2^k dumps at 1 ms
+  localparam int ChainLongWindow = 9;  // 2^k dumps at 20 ms
   localparam real Cn0Limit = 1.0;  // dB, lock chapter
   localparam longint ChainStep = 2048;
 
+  // Noise tap at whole chips d (2 to 4, the lane's reach) from the prompt where the code's periodic
+  // autocorrelation is -1 at d - 1, d and d + 1, or failing that where it is smallest at d. At 4 chips,
+  // PRNs 2, 3, 4 and 9 have -65/1023, which puts the signal 24 dB down into the noise tap.
+  function automatic int null_tap(code_cfg_t code);
+    int chips[1023];
+    int corr[6];
+    int best = 4;
+    for (int j = 0; j < 1023; j++) chips[j] = (model_code_chip(code, 1'b0, j) != 0) ? -1 : 1;
+    for (int d = 1; d <= 5; d++) begin
+      corr[d] = 0;
+      for (int j = 0; j < 1023; j++) corr[d] += chips[j] * chips[(j+d)%1023];
+      corr[d] = (corr[d] < 0) ? -corr[d] : corr[d];
+    end
+    for (int d = 4; d >= 2; d--) begin
+      if (corr[d-1] == 1 && corr[d] == 1 && corr[d+1] == 1) return 64 * d;
+      if (corr[d] < corr[best]) best = d;
+    end
+    return 64 * best;
+  endfunction
+
   task automatic chain_run();
-    string args = "--seed 71 --ppm 100";
+    int unsigned selected = '1;
+    int noise_tap = -1;
+    int k_short = ChainShortWindow;
+    int k_long = ChainLongWindow;
+    int wanted = 1;
+    bit shared = $test$plusargs("chain_shared");
+    int streams = shared ? 1 : ChainSignals;
     real fs = SampleRate * (1.0 + 100.0e-6);
-    chandle gen;
-    chandle fe = nen_model_fe_new();
-    chandle ring = nen_model_ring_new();
+    chandle gen[ChainSignals];
+    chandle fe[ChainSignals];
+    chandle ring[ChainSignals];
+    block_flags_t flags_now[ChainSignals];
     chandle loop = nen_model_loop_new();
     chandle lock = nen_model_lock_new();
     chandle model[ChainSignals];
     fe_cfg_t fe_cfg = '0;
-    block_flags_t flags_now = '0;
     int windows[ChainSignals];
     int locked[ChainSignals];
     real worst[ChainSignals];
     real sum[ChainSignals];
-    real sum_square[ChainSignals];
     real prompt_power[ChainSignals];
     real noise_power[ChainSignals];
     longint window_first[ChainSignals];
     int window_dumps[ChainSignals];
     int outside = 0;
     longint index = 0;
-    int waiting = ChainSignals;
+    int waiting = 0;
 
-    for (int k = 0; k < ChainSignals; k++) begin
-      args = {
-        args, $sformatf(" --ca prn=%0d,cn0=%.1f,dopp=%.1f,code=%.1f", k + 1, ChainCn0[k], ChainDoppler[k], CodeAtZero)
-      };
-    end
-    gen = nen_gen_dpi_open(args);
-    check(gen != null, "chain generator");
+    // experiment settings
+    void'($value$plusargs("chain_signals=%h", selected));
+    void'($value$plusargs("chain_noise_tap=%d", noise_tap));
+    void'($value$plusargs("chain_k_short=%d", k_short));
+    void'($value$plusargs("chain_k_long=%d", k_long));
+    void'($value$plusargs("chain_windows=%d", wanted));
+
+    // generators and front ends
     fe_cfg.gain = 8'd32;
-    model_fe_commit(fe, fe_cfg);
+    for (int s = 0; s < streams; s++) begin
+      string args = $sformatf("--seed %0d --ppm 100", 71 + s);
+      for (int k = 0; k < ChainSignals; k++) begin
+        real cn0 = selected[k] ? ChainCn0[k] : -200.0;
+        if (!shared && k != s) continue;
+        args = {args, $sformatf(" --ca prn=%0d,cn0=%.1f,dopp=%.1f,code=%.1f", k + 1, cn0, ChainDoppler[k], CodeAtZero)};
+      end
+      gen[s] = nen_gen_dpi_open(args);
+      check(gen[s] != null, "chain generator");
+      fe[s] = nen_model_fe_new();
+      model_fe_commit(fe[s], fe_cfg);
+      ring[s] = nen_model_ring_new();
+      flags_now[s] = '0;
+    end
+
+    // tracks
     for (int k = 0; k < ChainSignals; k++) begin
+      int window = (ChainPeriods[k] == 1) ? k_short : k_long;
+      int stream = shared ? 0 : k;
+      int noise_tap_k;
       chan_cfg_t cfg = truth_cfg(
-          gen,
-          k,
+          gen[stream],
+          shared ? k : 0,
           0,
           fs,
           ChainDoppler[k],
@@ -590,52 +635,70 @@ module tb_top_lock;
       );
       loop_coef_t coef = (ChainPeriods[k] == 1) ? make_coef(1575.42e6, 1.0e-3) :
           make_coef(1575.42e6, 20.0e-3, 5.0);
+      if (!selected[k]) continue;
+      if (noise_tap < 0) noise_tap_k = null_tap(cfg.code);
+      else noise_tap_k = noise_tap;
+      cfg.tap_offset[TapNoise] = tap_offset_t'(noise_tap_k);
+      $display("chain channel %0d: PRN %0d, noise tap %0d/64 chip", k, k + 1, noise_tap_k);
       model[k] = nen_model_chan_new(k);
       check(model_chan_start(model[k], cfg) == 0, "chain model start");
       nen_model_chan_set_generation(model[k], 1);
       model_loop_coef(loop, k, coef);
       nen_model_loop_commit(loop, k, 1);
-      nen_model_lock_channel(lock, k, 0, ChainWindow[k]);
+      nen_model_lock_channel(lock, k, 0, window);
       windows[k] = 0;
       locked[k] = 0;
       worst[k] = 0.0;
       sum[k] = 0.0;
-      sum_square[k] = 0.0;
       prompt_power[k] = 0.0;
       noise_power[k] = 0.0;
       window_dumps[k] = 0;
+      waiting++;
     end
 
     while (waiting > 0) begin
       longint upto = index + ChainStep;
-      longint popped;
-      byte unsigned sample;
-      int fe_flags;
-      if ((index / ChainStep) % 24_000 == 0) $display("C/N0 chain: sample %0d", index);
-      for (; index < upto; index++) begin
-        byte unsigned s = nen_gen_dpi_next(gen);
-        void'(nen_model_fe_entry(fe, index, 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
-        while (nen_model_fe_pop(
-            fe, popped, sample, fe_flags
-        ) != 0) begin
-          nen_model_ring_write(ring, popped, sample);
-          flags_now.gap |= fe_flags[0];
-          flags_now.overflow |= fe_flags[1];
-          flags_now.blanked |= fe_flags[2];
-          if (popped % 512 == 511) begin
-            nen_model_ring_flags(ring, popped / 512, int'(flags_now.gap), int'(flags_now.overflow), 0,
-                                 int'(flags_now.blanked), 0);
-            flags_now = '0;
+      if ((index / ChainStep) % 24_000 == 0) begin
+        $display("C/N0 chain: sample %0d", index);
+        $fflush();
+      end
+
+      // samples into the rings
+      for (int s = 0; s < streams; s++) begin
+        if (!shared && (!selected[s] || windows[s] >= wanted)) continue;
+        for (longint n = index; n < upto; n++) begin
+          longint popped;
+          byte unsigned sample;
+          int fe_flags;
+          byte unsigned v = nen_gen_dpi_next(gen[s]);
+          void'(nen_model_fe_entry(fe[s], n, 1, int'(signed'(v[3:0])), int'(signed'(v[7:4]))));
+          while (nen_model_fe_pop(
+              fe[s], popped, sample, fe_flags
+          ) != 0) begin
+            nen_model_ring_write(ring[s], popped, sample);
+            flags_now[s].gap |= fe_flags[0];
+            flags_now[s].overflow |= fe_flags[1];
+            flags_now[s].blanked |= fe_flags[2];
+            if (popped % 512 == 511) begin
+              nen_model_ring_flags(ring[s], popped / 512, int'(flags_now[s].gap), int'(flags_now[s].overflow), 0,
+                                   int'(flags_now[s].blanked), 0);
+              flags_now[s] = '0;
+            end
           end
         end
       end
+      index = upto;
+
+      // tracks and estimates
       for (int k = 0; k < ChainSignals; k++) begin
         int r;
+        int stream = shared ? 0 : k;
         dump_t d;
         loop_update_t u;
         outcome_t o;
+        if (!selected[k] || (!shared && windows[k] >= wanted)) continue;
         forever begin
-          r = nen_model_chan_run(model[k], ring, upto - 1024);
+          r = nen_model_chan_run(model[k], ring[stream], upto - 1024);
           check(r >= 0, $sformatf("chain channel %0d: model run failed", k));
           while (model_dump_pop(
               model[k], d
@@ -669,22 +732,25 @@ module tb_top_lock;
               noise_power[k] += real'(d.acc[TapNoise].i) ** 2 + real'(d.acc[TapNoise].q) ** 2;
               window_dumps[k]++;
             end
-            // The same window in floating point, to tell the estimator's arithmetic from the chain.
+
+            // The same window in floating point tells the estimator's arithmetic from the chain, and the
+            // noise-tap power per sample shows what the other signals add to the noise floor.
             if (word[1]) begin
               real cn0 = real'((word >> 16) & 32'hffff) / 256.0;
               real error = cn0 - ChainCn0[k];
               real size = (error < 0.0) ? -error : error;
-              real seconds = real'(longint'(d.index) - window_first[k]) / SampleRate / real'(window_dumps[k]);
+              real span = real'(longint'(d.index) - window_first[k]);
+              real seconds = span / SampleRate / real'(window_dumps[k]);
               real float_cn0 = 10.0 * $log10((prompt_power[k] - noise_power[k]) / noise_power[k] / seconds);
               windows[k]++;
               if (word[3]) locked[k]++;
               if (size > worst[k]) worst[k] = size;
               sum[k] += error;
-              sum_square[k] += error * error;
-              if (windows[k] == 1) waiting--;
+              if (windows[k] == wanted) waiting--;
               $display(
-                  "chain channel %0d (%0d ms, 2^%0d dumps) window %0d ending at %0d: C/N0 %.2f dB-Hz (float %.2f), set %.1f, PLI %0d, locked %0d",
-                  k, ChainPeriods[k], ChainWindow[k], windows[k], d.index, cn0, float_cn0, ChainCn0[k], o.pli, word[3]);
+                  "chain channel %0d (%0d ms, 2^%0d dumps) window %0d ending at %0d: C/N0 %.2f dB-Hz (float %.2f), set %.1f, noise %.2f per sample, PLI %0d, locked %0d",
+                  k, ChainPeriods[k], (ChainPeriods[k] == 1) ? k_short : k_long, windows[k], d.index, cn0, float_cn0,
+                  ChainCn0[k], noise_power[k] / span, o.pli, word[3]);
               checks++;
               if (size > Cn0Limit) outside++;
               window_first[k] = longint'(d.index);
@@ -699,10 +765,11 @@ module tb_top_lock;
     end
 
     for (int k = 0; k < ChainSignals; k++) begin
+      if (!selected[k]) continue;
       $display(
           "C/N0 chain %.1f dB-Hz at %0d ms: %0d windows of %0d dumps, %0d locked, mean error %.2f dB, worst %.2f dB (limit %.1f dB)",
-          ChainCn0[k], ChainPeriods[k], windows[k], 1 << ChainWindow[k], locked[k], sum[k] / windows[k], worst[k],
-          Cn0Limit);
+          ChainCn0[k], ChainPeriods[k], windows[k], 1 << ((ChainPeriods[k] == 1) ? k_short : k_long), locked[k],
+          sum[k] / windows[k], worst[k], Cn0Limit);
     end
     $display("C/N0 chain: %0d samples, %0d windows outside %.1f dB", index, outside, Cn0Limit);
     check(outside == 0, $sformatf("%0d windows of the model chain outside %.1f dB of the set C/N0", outside, Cn0Limit));
@@ -780,6 +847,7 @@ module tb_top_lock;
           1,
           StartBlock
       );
+      chans[k].cfg.tap_offset[TapNoise] = tap_offset_t'(null_tap(chans[k].cfg.code));
       chans[k].coef = make_coef(1575.42e6, 1.0e-3);
       chans[k].model = nen_model_chan_new(k);
       check(model_chan_start(chans[k].model, chans[k].cfg) == 0, "model start");
