@@ -461,8 +461,9 @@ dumps and holds the RTL bit-exact to the reference on every dump, and ``make top
 of models (IF generator, front-end, lane, loop and lock models) for full windows and checks the limit there. In that
 chain every signal has its own sample stream (generator noise, front end and ring), so the reference above holds,
 and the five pairs of one 1 ms and one 20 ms signal run as separate processes. With ``+chain_shared`` all ten
-signals share one band, which measures what the other signals cost. Both benches place the noise tap by the rule
-above.
+signals share one band, which measures what the other signals cost. The chain places the noise tap by the rule
+above. The RTL run of ``top_lock`` keeps it at 4 chips for every PRN, since its two-dump windows are checked
+bit-exact against the reference and not for accuracy.
 
 .. list-table::
    :header-rows: 1

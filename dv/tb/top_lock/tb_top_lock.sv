@@ -847,7 +847,6 @@ module tb_top_lock;
           1,
           StartBlock
       );
-      chans[k].cfg.tap_offset[TapNoise] = tap_offset_t'(null_tap(chans[k].cfg.code));
       chans[k].coef = make_coef(1575.42e6, 1.0e-3);
       chans[k].model = nen_model_chan_new(k);
       check(model_chan_start(chans[k].model, chans[k].cfg) == 0, "model start");
