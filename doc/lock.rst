@@ -463,7 +463,9 @@ chain every signal has its own sample stream (generator noise, front end and rin
 and the five pairs of one 1 ms and one 20 ms signal run as separate processes. With ``+chain_shared`` all ten
 signals share one band, which measures what the other signals cost. The chain places the noise tap by the rule
 above. The RTL run of ``top_lock`` keeps it at 4 chips for every PRN, since its two-dump windows are checked
-bit-exact against the reference and not for accuracy.
+bit-exact against the reference and not for accuracy. The chain results below were measured with the bench's chain
+task compiled without the RTL, with the same models, plusargs and seeds as ``make top-lock-long``. The five
+processes took 37 minutes each on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -509,14 +511,24 @@ bit-exact against the reference and not for accuracy.
      - 50 dB-Hz channel locked, then loss at the end of the next window, 96,060 samples (two dumps) after the
        removal. The 45 dB-Hz channel's first window read 39.39 dB-Hz, below ``Tc``, so it had no lock to lose.
      - end of the first window without signal
-   * - ``make top-lock-long``, model chain: C/N0 in the first window of 4,096 dumps at 1 ms, 30 to 50 dB-Hz
-     - 29.21, 34.09, 39.23, 43.71 and 49.01 dB-Hz, then 29.24, 33.63, 39.17, 43.89 and 49.55 in the second
-       windows, so 0.45 to 1.37 dB low with every window locked. A floating-point ratio of the same dumps agrees
-       within 0.06 dB. Fails.
+   * - ``make top-lock-long``, model chain, each signal alone in its band: C/N0 in the window of 4,096 dumps at
+       1 ms, 30 to 50 dB-Hz
+     - 29.78, 34.76, 40.04, 44.87 and 50.04 dB-Hz, every window locked, so 0.24 dB low at worst. A floating-point
+       ratio of the same dumps agrees within 0.02 dB.
      - 1 dB
-   * - ``make top-lock-long``, model chain: C/N0 in the first window of 512 dumps at 20 ms, 30 to 50 dB-Hz
-     - 25.84, 34.62, 36.92, 39.86 and 49.34 dB-Hz, the 30 dB-Hz window unlocked. Fails.
+   * - ``make top-lock-long``, model chain, each signal alone in its band: C/N0 in the window of 512 dumps at
+       20 ms, 30 to 50 dB-Hz
+     - 30.09, 34.73, 39.59, 45.08 and 49.90 dB-Hz, every window locked, so 0.41 dB low at worst. The floating-point
+       ratio agrees within 0.04 dB.
      - 1 dB
+   * - model chain with the ten signals in one band and the noise tap at 4 chips for every PRN (set by
+       ``+chain_shared +chain_noise_tap=256``), first windows
+     - 0.45 to 1.37 dB low at 1 ms, and 0.38 to 5.14 dB low at 20 ms with the 30 dB-Hz window unlocked.
+       ``dv/tb/top_lock/chain_interference.py`` computes from the codes 0.52 to 1.13 dB and 0.01 to 5.51 dB. The
+       other signals cost 0.52 to 0.76 dB at 1 ms and 3.72 and 3.91 dB at 20 ms for PRNs 8 and 6, which lie 2 and
+       6 kHz from the 50 dB-Hz PRN 5. The side lobe at 4 chips costs 0.45 dB for PRN 4 at 1 ms and 5.51 dB for
+       PRN 9 at 20 ms.
+     -
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
      - passed with the bench as it stood before the lock reference (checked against the unit testbench's model):
        80 ms of samples, 5 data-bit records bit-exact, 3 extracted bits equal to the generated bits, 2,621 checks,
