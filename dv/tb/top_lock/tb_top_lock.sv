@@ -508,7 +508,9 @@ module tb_top_lock;
   // ==========================================================================
   // The generator, front-end, lane, loop and lock models that top_lock checks the RTL against, run on
   // their own for the windows the C/N0 limit is stated for, which the RTL run cannot reach. Five
-  // signals are tracked at 1 ms with windows of 4,096 dumps and five at 20 ms with windows of 512.
+  // signals are tracked at 1 ms with windows of 4,096 dumps and five at 20 ms with windows of 512. Each
+  // signal has its own generator, front end and ring, because in one band the cross-correlation of the
+  // others adds to the noise the estimate sees (+chain_shared measures that).
   localparam int unsigned ChainSignals = 10;
   localparam real ChainCn0[ChainSignals] = '{30.0, 35.0, 40.0, 45.0, 50.0, 30.0, 35.0, 40.0, 45.0, 50.0};
   localparam real ChainDoppler[ChainSignals] = '{
