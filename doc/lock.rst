@@ -529,6 +529,12 @@ processes took 37 minutes each on a loaded machine.
        6 kHz from the 50 dB-Hz PRN 5. The side lobe at 4 chips costs 0.45 dB for PRN 4 at 1 ms and 5.51 dB for
        PRN 9 at 20 ms.
      -
+   * - model chain with ``+chain_shared +chain_k_short=10 +chain_k_long=7``: the ten signals in one band, the
+       noise tap placed by the rule above, windows of 1,024 dumps at 1 ms and 128 at 20 ms
+     - 0.48 to 1.61 dB low at 1 ms, with the noise-tap power per sample 7 to 31% above the runs with each signal
+       alone. At 20 ms, 4.43 and 2.52 dB low for PRNs 6 and 8 (noise-tap power 2.5 and 1.5 times, the PRN 6 window
+       unlocked) and 0.09 to 0.22 dB low for the rest. What remains is the cross-correlation of the other signals.
+     -
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
      - passed with the bench as it stood before the lock reference (checked against the unit testbench's model):
        80 ms of samples, 5 data-bit records bit-exact, 3 extracted bits equal to the generated bits, 2,621 checks,
