@@ -536,7 +536,6 @@ signals in one band with the noise tap at a null used the bench's chain task com
        unlocked) and 0.09 to 0.22 dB low for the rest. What remains is the cross-correlation of the other signals.
      -
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
-     - passed with the bench as it stood before the lock reference (checked against the unit testbench's model):
-       80 ms of samples, 5 data-bit records bit-exact, 3 extracted bits equal to the generated bits, 2,621 checks,
-       in 2 hours 3 minutes (10.9 us per second). The bench with the reference has not been run to the end.
+     - passed: 80 ms of samples, 5 data-bit records bit-exact against the lock reference, 3 extracted bits equal to
+       the generated bits, 5,740 checks, in 81 minutes (16.5 us per second)
      -

@@ -249,5 +249,4 @@ These targets measure figures that do not fit the CI time. ``make test`` runs a 
   extracted (bit sync, every bit equal to the generated bit, records bit-exact), and beside it the model chain of
   ``top_lock`` run alone for full windows, each signal alone in its band with the noise tap at an autocorrelation
   null, with every window's C/N0 within 1 dB of the set value from 30 to 50 dB-Hz at 1 ms (4,096 dumps) and 20 ms
-  (512 dumps). The bit-sync run passed with the bench as it stood before the lock reference (see the lock
-  chapter).
+  (512 dumps).

@@ -104,6 +104,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | acquisition decisions agreeing with the NumPy float search | 496 of 500 trials (99.2%) | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
+| bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms | 3 extracted bits equal to the generated bits, 5 data-bit records bit-exact | | `make top-lock-long` |
 | notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
 | the same with the tone 250 kHz from the carrier | -1.64 dB | within 1 dB | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
@@ -130,7 +131,6 @@ Only `nen_fe` has been laid out.
 Each item is one line with its reason. Tests that fail are listed in `dv/known_failures.txt` with their reasons.
 
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain, each signal alone in its band. With other C/A signals in the band the estimate is the effective C/N0 of the lock chapter: for the chain's ten signals in one band it lies 0.52 to 0.76 dB below the set value at 1 ms, and 3.7 to 3.9 dB below at 20 ms for a weak signal a whole number of kHz from a 50 dB-Hz one (computed by `dv/tb/top_lock/chain_interference.py`). The noise tap must be placed per PRN at an autocorrelation null, and the RTL run of `top_lock` still uses 4 chips for every PRN.
-- `make top-lock-long`: its bit-sync run passed (80 ms, 3 extracted bits equal to the generated bits, records bit-exact) with the bench as it stood before the lock reference, taking 2 hours at 10.9 us per second. With the reference it has not been run to the end.
 - The top-level benches (`top_smoke`, `top_notch`, the shared bench of `top_cmds` and the others, `top_epoch`, and the RTL part of `top_lock`) set the early taps at negative offsets, behind the prompt, against the lane chapter's sign, so their code loops push the wrong way. The runs are 50 ms or shorter, every dump stays bit-exact against the models and the drift stays small, but the loops are not closed as a receiver would close them. Only the model-chain C/N0 run of `make top-lock-long` uses the right sign.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
