@@ -59,6 +59,12 @@ Unit tests
      - nen_loop against the loop engine of the C reference model, 2,733 updates bit-exact, stale and vector dumps, 72 dumps in 1,195 cycles.
    * - ``loop_jitter``
      - Closed loop at 45 dB-Hz, 10 ms, 15 Hz third-order PLL and 1 Hz DLL against the thermal-noise expressions in NumPy.
+   * - ``dv_loop_closure``
+     - The generator, front-end, lane and loop models chained without the RTL, with the default taps and loop
+       coefficients of the top-level benches (15 Hz third-order PLL, 1 Hz DLL, 1 ms). Two C/A channels at 45 dB-Hz,
+       started +0.2 and -0.2 chip and 4 Hz off the generator's truth, come within 0.04 chip of its code phase by
+       0.6 s and hold the carrier within 0.043 cycle of a half-cycle lock point from 0.5 s. The same starts with
+       the taps mirrored (early behind the prompt) must drift past 0.4 chip.
    * - ``time_pps``
      - Time base, PPS edge and residual every cycle against a reference, nonzero offsets, rate and phase steering, steering across a second boundary, 6,000 random commits, reset (R12).
    * - ``time_event``
