@@ -307,7 +307,7 @@ the two runs can differ by about a decibel. That is why the margin of 1 dB appli
    * - ``top_notch``
      - passes: notch 0 converged at the first check after 10,240 samples, zero at 700,977 Hz against 701,500 Hz.
        Over 8 dumps the prompt power is 0.30 dB below the clean run (each dump within 1.03 dB) and the noise tap
-       0.61 dB above it, while without the notches the noise tap is 8.16 dB above. About 3.6 minutes of simulation
+       0.63 dB above it, while without the notches the noise tap is 8.24 dB above. About 3.6 minutes of simulation
        for 5.2 ms of band 0.
    * - ``top_notch_near``
      - fails: notch 0 converged at the first check after 10,240 samples, zero at 251,379 Hz against 251,500 Hz.
