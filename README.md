@@ -126,7 +126,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain. That check fails: the chain reads 0.45 to 1.37 dB low in every 4.1 s window at 1 ms and 0.38 to 5.14 dB low at 20 ms, while the estimator agrees with a floating-point ratio of the same dumps.
 - `make top-lock-long`: its bit-sync run passed (80 ms, 3 extracted bits equal to the generated bits, records bit-exact) with the bench as it stood before the lock reference, taking 2 hours at 10.9 us per second. With the reference it has not been run to the end.
-- The top-level benches (`top_smoke`, `top_notch`, the shared bench of `top_cmds` and the others, `top_epoch`, and the RTL part of `top_lock`) set the early taps at negative offsets, behind the prompt, against the lane chapter's sign, so their code loops push the wrong way. The runs are 50 ms or shorter, every dump stays bit-exact against the models and the drift stays small, but the loops are not closed as a receiver would close them. Only the model-chain C/N0 run of `make top-lock-long` uses the right sign.
 - A restart commit that reaches a lane after a band's time loss and before the lane has accounted for an epoch from before the reset (a window of a few cycles, since a lane and its slice now hold at most one epoch) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
