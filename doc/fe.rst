@@ -311,8 +311,8 @@ the two runs can differ by about a decibel. That is why the margin of 1 dB appli
        for 5.2 ms of band 0.
    * - ``top_notch_near``
      - fails: notch 0 converged at the first check after 10,240 samples, zero at 251,379 Hz against 251,500 Hz.
-       Over 8 dumps the prompt power is 1.64 dB below the clean run (worst dump 2.11 dB below), which misses both
-       margins. The noise tap is 0.10 dB above the clean run, and 21.63 dB above without the notches.
+       Over 8 dumps the prompt power is 1.63 dB below the clean run (worst dump 2.11 dB below), which misses both
+       margins. The noise tap is 0.18 dB above the clean run, and 21.67 dB above without the notches.
 
 An integration that overlaps the convergence takes part of the tone into its correlators, which is why the earlier
 dumps are only checked bit for bit.

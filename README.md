@@ -101,7 +101,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | acquisition decisions agreeing with the NumPy float search | 496 of 500 trials (99.2%) | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
-| the same with the tone 250 kHz from the carrier | -1.64 dB | within 1 dB | `make test T=top_notch_near` |
+| the same with the tone 250 kHz from the carrier | -1.63 dB | within 1 dB | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,588 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
@@ -128,7 +128,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `make top-lock-long`: its bit-sync run passed (80 ms, 3 extracted bits equal to the generated bits, records bit-exact) with the bench as it stood before the lock reference, taking 2 hours at 10.9 us per second. With the reference it has not been run to the end.
 - A restart commit that reaches a lane after a band's time loss and before the lane has accounted for an epoch from before the reset (a window of a few cycles, since a lane and its slice now hold at most one epoch) can still hold the epochs.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
-- `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
+- `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.63 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling and the register masks, which from reading change a few hundred cells at most and have not been synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
