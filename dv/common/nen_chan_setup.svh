@@ -1,16 +1,5 @@
 // Channel settings of the top-level benches, included in the module after it defines SampleRate and ChipRate.
 
-// G2 output mask of a C/A PRN from its two phase selector stages
-function automatic code_cfg_t ca_code(int first_stage, int second_stage);
-  code_cfg_t code = CodeCfgGpsCa;
-  code.g2_output = LfsrWidth'((1 << (first_stage - 1)) | (1 << (second_stage - 1)));
-  return code;
-endfunction
-
-function automatic real frac_of(real x);
-  return x - $floor(x);
-endfunction
-
 // early taps ahead of the prompt, half a chip apart, noise tap at four chips
 function automatic void default_taps(ref chan_cfg_t cfg);
   cfg.tap_offset[TapVeryEarly] = 10'sd64;

@@ -61,6 +61,17 @@ module tb_dv_loop_closure;
     end
   endfunction
 
+  // G2 output mask of a C/A PRN from its two phase selector stages
+  function automatic code_cfg_t ca_code(int first_stage, int second_stage);
+    code_cfg_t code = CodeCfgGpsCa;
+    code.g2_output = LfsrWidth'((1 << (first_stage - 1)) | (1 << (second_stage - 1)));
+    return code;
+  endfunction
+
+  function automatic real frac_of(real x);
+    return x - $floor(x);
+  endfunction
+
   function automatic real wrap(real x, real period);
     return x - period * $floor(x / period + 0.5);
   endfunction
