@@ -1,5 +1,6 @@
 --top-module tb_top_notch
 -f rtl/nen_top.f
++incdir+dv/common
 dv/gen/nen_gen.c
 dv/gen/nen_gen_dpi.c
 dv/gen/nen_gen_dpi.sv

@@ -304,12 +304,7 @@ module tb_top_notch #(
     real length = real'(code.length);
     real position = chips - length * $floor(chips / length);
     cfg.code = code;
-    cfg.tap_offset[TapVeryEarly] = 10'sd64;
-    cfg.tap_offset[TapEarly] = 10'sd32;
-    cfg.tap_offset[TapPrompt] = 10'sd0;
-    cfg.tap_offset[TapLate] = -10'sd32;
-    cfg.tap_offset[TapVeryLate] = -10'sd64;
-    cfg.tap_offset[TapNoise] = 10'sd256;
+    default_taps(cfg);
     cfg.mode = mode;
     cfg.int_periods = IntPeriodsWidth'(periods);
     cfg.first_dump_epoch = 32'd1;
@@ -333,33 +328,7 @@ module tb_top_notch #(
     return (b == 0) ? Doppler : 0.0;
   endfunction
 
-  // gain per unit of error, scaled by 2^scale, with the largest shift that keeps a 16-bit mantissa
-  function automatic loop_gain_t make_gain(real value, int scale);
-    loop_gain_t gain = '0;
-    real target = value * (2.0 ** scale);
-    for (int shift = 63; shift >= 0; shift--) begin
-      real mant = target / (2.0 ** shift);
-      if (mant >= 16384.0 && mant < 32767.5) begin
-        gain.mant  = LoopMantWidth'(longint'(mant));
-        gain.shift = LoopShiftWidth'(shift);
-        return gain;
-      end
-    end
-    return gain;
-  endfunction
-
-  // 1 ms integrations: third-order 15 Hz PLL, first-order 1 Hz DLL at one chip spacing
-  function automatic loop_coef_t make_coef(int b);
-    loop_coef_t coef = '0;
-    real t = 1.0e-3;
-    real w = 15.0 / 0.7845;
-    coef.pll_prop = make_gain(2.4 * w / SampleRate, 64);
-    coef.pll_vel  = make_gain(1.1 * w * w * t / SampleRate, 64);
-    coef.pll_acc  = make_gain(w * w * w * t * t / SampleRate, 64);
-    coef.dll_prop = make_gain(4.0 * 1.0 * 0.5 / SampleRate, 66);
-    coef.code_aid = make_gain(ChipRate / carrier_of(b), 48);
-    return coef;
-  endfunction
+  `include "nen_chan_setup.svh"
 
   // Each run's front end takes its own input from the first entry the hardware popped.
   function automatic void feed(longint upto);
@@ -736,7 +705,7 @@ module tb_top_notch #(
     ring_setup();
     foreach (chans[k]) begin
       if (chans[k].cfg.mode != ModeVector) begin
-        chans[k].coef = make_coef(0);
+        chans[k].coef = make_coef(carrier_of(0), 1.0e-3);
         write_coef(chans[k].channel, chans[k].coef);
       end
       stage_channel(chans[k].cfg);
