@@ -134,7 +134,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The scheduler proof is bounded (depths 16, 12 and 24) and runs at 12-bit block numbers. An unbounded run (abc pdr) had not finished after 25 minutes. It is not in CI.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
 - Coverage (90% of lines and branches) has not been measured.
-- Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared include, which only some benches use.
+- Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared includes, which only some benches use. The default taps and loop coefficients come from one of them in `top_smoke`, `top_notch`, `top_epoch`, `top_lock` and `dv_loop_closure`, but the shared bench still has its own copy.
 - `make test` takes about 50 minutes, far past the ten-minute aim, because each top-level test builds its own Verilator model.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
