@@ -108,22 +108,16 @@ module tb_dv_loop_closure;
 
   // prompt position minus the truth, in chips
   function automatic real code_error_at(chandle generator, chandle model, int k, longint n);
-    real chips = real'(nen_model_state_field(
-        model, StateK
-    )) + real'(nen_model_state_field(
-        model, StateF
-    )) / 281474976710656.0;
-    return wrap(chips - nen_gen_dpi_code_phase(generator, Signal[k], n), 1023.0);
+    real chip = real'(nen_model_state_field(model, StateK));
+    real fraction = real'(nen_model_state_field(model, StateF)) / 281474976710656.0;
+    return wrap(chip + fraction - nen_gen_dpi_code_phase(generator, Signal[k], n), 1023.0);
   endfunction
 
   // replica carrier phase minus the truth, in cycles
   function automatic real carrier_error_at(chandle generator, chandle model, int k, longint n);
-    real cycles = real'(int'(nen_model_state_field(
-        model, StateW
-    ))) + real'(nen_model_state_field(
-        model, StateP
-    )) / 4294967296.0;
-    return cycles - nen_gen_dpi_carrier_phase(generator, Signal[k], n);
+    real whole = real'(int'(nen_model_state_field(model, StateW)));
+    real fraction = real'(nen_model_state_field(model, StateP)) / 4294967296.0;
+    return whole + fraction - nen_gen_dpi_carrier_phase(generator, Signal[k], n);
   endfunction
 
   task automatic chain_run();
