@@ -307,12 +307,12 @@ the two runs can differ by about a decibel. That is why the margin of 1 dB appli
    * - ``top_notch``
      - passes: notch 0 converged at the first check after 10,240 samples, zero at 700,977 Hz against 701,500 Hz.
        Over 8 dumps the prompt power is 0.30 dB below the clean run (each dump within 1.03 dB) and the noise tap
-       0.61 dB above it, while without the notches the noise tap is 8.16 dB above. About 3.6 minutes of simulation
+       0.63 dB above it, while without the notches the noise tap is 8.24 dB above. About 3.6 minutes of simulation
        for 5.2 ms of band 0.
    * - ``top_notch_near``
      - fails: notch 0 converged at the first check after 10,240 samples, zero at 251,379 Hz against 251,500 Hz.
-       Over 8 dumps the prompt power is 1.64 dB below the clean run (worst dump 2.11 dB below), which misses both
-       margins. The noise tap is 0.10 dB above the clean run, and 21.63 dB above without the notches.
+       Over 8 dumps the prompt power is 1.63 dB below the clean run (worst dump 2.11 dB below), which misses both
+       margins. The noise tap is 0.18 dB above the clean run, and 21.67 dB above without the notches.
 
 An integration that overlaps the convergence takes part of the tone into its correlators, which is why the earlier
 dumps are only checked bit for bit.

@@ -106,7 +106,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
 | bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms | 3 extracted bits equal to the generated bits, 5 data-bit records bit-exact | | `make top-lock-long` |
 | notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
-| the same with the tone 250 kHz from the carrier | -1.64 dB | within 1 dB | `make test T=top_notch_near` |
+| the same with the tone 250 kHz from the carrier | -1.63 dB | within 1 dB | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
@@ -131,15 +131,14 @@ Only `nen_fe` has been laid out.
 Each item is one line with its reason. Tests that fail are listed in `dv/known_failures.txt` with their reasons.
 
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain, each signal alone in its band. With other C/A signals in the band the estimate is the effective C/N0 of the lock chapter: for the chain's ten signals in one band it lies 0.52 to 0.76 dB below the set value at 1 ms, and 3.7 to 3.9 dB below at 20 ms for a weak signal a whole number of kHz from a 50 dB-Hz one (computed by `dv/tb/top_lock/chain_interference.py`). The noise tap must be placed per PRN at an autocorrelation null, and the RTL run of `top_lock` still uses 4 chips for every PRN.
-- The top-level benches (`top_smoke`, `top_notch`, the shared bench of `top_cmds` and the others, `top_epoch`, and the RTL part of `top_lock`) set the early taps at negative offsets, behind the prompt, against the lane chapter's sign, so their code loops push the wrong way. The runs are 50 ms or shorter, every dump stays bit-exact against the models and the drift stays small, but the loops are not closed as a receiver would close them. Only the model-chain C/N0 run of `make top-lock-long` uses the right sign.
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
-- `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.64 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
+- `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.63 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling and the register masks, which from reading change a few hundred cells at most and have not been synthesized.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Both proofs are bounded: the scheduler at depths 16, 12 and 24 with 12-bit block numbers (an unbounded abc pdr run had not finished after 25 minutes), the command queue at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs them at depths 10, 10 and 13 and leaves out the scheduler's wait bound, which is first reached at step 20.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `make coverage` measures only the 40 unit tests, the `dv/tb` benches whose build does not reach `rtl/nen_top.f`. The top-level tests and `regs_map` stay out because each takes 15 to 30 minutes to build, so `nen_top`, `nen_band`, `nen_lane_crossing`, `nen_axil_demux` and the four `nen_regs_chan` files are excluded unmeasured, and `nen_regs` reaches only 70.6% of its line points. The test plan's cover points are checked by directed tests but not collected as functional coverage.
-- Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared include, which only some benches use.
+- Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared includes, which only some benches use. The default taps and loop coefficients come from one of them in `top_smoke`, `top_notch`, `top_epoch`, `top_lock` and `dv_loop_closure`, but the shared bench still has its own copy.
 - `make test` takes about 50 minutes, far past the ten-minute aim, because each top-level test builds its own Verilator model.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
