@@ -1,5 +1,7 @@
 # Testbench dv/tb/<name>/: Verilator argument file tb.f (paths from the repo root) with top module tb_<name>,
 # or test.py run by python3 from the repo root. A test passes if it exits 0 and prints a line PASS.
+# A file plusargs beside tb.f holds the test's run-time arguments. Tests whose tb.f files expand to
+# the same arguments share one build (dv/run_tests.sh).
 # Every build file rtl/*.f names its top modules on its first line, as "// top: name ...".
 
 SHELL := bash
@@ -158,7 +160,7 @@ LONG_DIR = $(BUILD)/long
 long_build = verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -Mdir $(LONG_DIR)/$(1) -o V$(1) -f dv/tb/$(1)/tb.f \
   > $(LONG_DIR)/$(1).build.log 2>&1 || { tail -n 20 $(LONG_DIR)/$(1).build.log; exit 1; }
-long_run = $(LONG_DIR)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+1
+long_run = $(LONG_DIR)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+1 $(strip $(file < dv/tb/$(1)/plusargs))
 
 .PHONY: top-50ms top-r1
 

@@ -290,8 +290,8 @@ step 9. Channel 0 tracks the signal with the host's NCO and channel 13 with its 
 * the noise tap, summed over those dumps, is less than 3 dB above the clean run, while the model's run of the jammed
   input with both notches off puts it more than 6 dB above.
 
-``top_notch_near`` runs the same bench with the tone at 251.5 kHz, 250 kHz above the carrier (bench parameter
-``TONE_OFFSET``), with every setting and margin unchanged. It misses the prompt margin for the reason given under
+``top_notch_near`` runs the same bench with the tone at 251.5 kHz, 250 kHz above the carrier (plusarg
+``+tone_offset=250000``), with every setting and margin unchanged. It misses the prompt margin for the reason given under
 Signal loss below and is listed as a known failure.
 
 The clean and jammed inputs share their noise, but the tone changes how it is quantized, so a single 1 ms prompt of

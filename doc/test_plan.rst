@@ -5,7 +5,8 @@ Every test is self-checking. Expected values come from the C reference model (wr
 without the RTL) or from an independent implementation in the testbench. Tests run in Verilator
 with assertions on, from random initial state, on fixed seeds, and each has a cycle watchdog. ``make test`` runs them
 all and prints one line per test and a closing count. Tests that fail and are listed in ``dv/known_failures.txt`` are
-reported as known issues.
+reported as known issues. Tests of one testbench share its Verilator build and differ only in the run-time arguments
+of their ``plusargs`` file (``+scenario=cmds`` and so on for the shared top-level bench).
 
 Unit tests
 ----------

@@ -7,18 +7,54 @@ limit=${TEST_TIMEOUT:-1800}
 build_jobs=${BUILD_JOBS:-2}
 verilator=${VERILATOR:-verilator}
 
+# tb.f with every line "-f file" replaced by that file's lines
+expand() {
+  local line
+  while IFS= read -r line || [[ -n $line ]]; do
+    if [[ $line =~ ^[[:space:]]*-f[[:space:]]+([^[:space:]]+)[[:space:]]*$ && -f ${BASH_REMATCH[1]} ]]; then
+      expand "${BASH_REMATCH[1]}"
+    else
+      printf '%s\n' "$line"
+    fi
+  done <"$1"
+}
+
+# Tests whose tb.f expands to the same arguments share one build, named after the first of them.
+build_name() {
+  local key other
+  key=$(expand "dv/tb/$1/tb.f" | sha1sum)
+  for other in dv/tb/*/tb.f; do
+    other=${other#dv/tb/}
+    other=${other%/tb.f}
+    if [[ $(expand "dv/tb/$other/tb.f" | sha1sum) == "$key" ]]; then
+      echo "$other"
+      return
+    fi
+  done
+  echo "$1"
+}
+
 run_one() {
   local name=$1 dir=dv/tb/$1 log=$build/$1.log result=$build/$1.result
-  local status start
+  local status start model plusargs=()
   mkdir -p "$build"
   start=$(date +%s)
   (
     if [[ -f $dir/tb.f ]]; then
-      "$verilator" --binary --timing --assert -Wall -Wno-fatal \
+      model=$(build_name "$name")
+      [[ -f $dir/plusargs ]] && read -r -d '' -a plusargs <"$dir/plusargs"
+      echo "build $model, plusargs ${plusargs[*]}"
+
+      # The lock holds back the other tests of a shared build until it is made. They then
+      # run Verilator again, which finds its output up to date and returns at once.
+      # -O1 instead of the default -Os nearly halves the C++ compile of a top-level build and
+      # costs about a tenth in run time.
+      flock "$build/$model.lock" "$verilator" --binary --timing --assert -Wall -Wno-fatal \
         --x-initial unique --x-assign unique -O2 --timescale 1ns/1ps \
-        --build-jobs "$build_jobs" -Mdir "$build/$name" -o "V$name" \
-        -f "$dir/tb.f" || exit 10
-      timeout "$limit" "$build/$name/V$name" +verilator+rand+reset+2 +verilator+seed+"$seed"
+        --build-jobs "$build_jobs" -MAKEFLAGS OPT_FAST=-O1 -Mdir "$build/$model" -o "V$model" \
+        -f "dv/tb/$model/tb.f" || exit 10
+      timeout "$limit" "$build/$model/V$model" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        "${plusargs[@]}"
     elif [[ -f $dir/test.py ]]; then
       timeout "$limit" python3 "$dir/test.py"
     else

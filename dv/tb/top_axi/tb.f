@@ -1,3 +1,2 @@
 --top-module tb_top
--GSCENARIO=3
 -f dv/tb/top_env/top.f

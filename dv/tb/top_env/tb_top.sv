@@ -1,6 +1,4 @@
-module tb_top #(
-    parameter int SCENARIO = 0
-);
+module tb_top;
 
   timeunit 1ps; timeprecision 1fs;
 
@@ -8,13 +6,6 @@ module tb_top #(
   import nen_model_dpi::*;
   import nen_model_time_dpi::*;
   import nen_gen_dpi::*;
-
-  localparam int ScenarioCmds = 1;
-  localparam int ScenarioTime = 2;
-  localparam int ScenarioAxi = 3;
-  localparam int ScenarioReset = 4;
-  localparam int ScenarioR1 = 5;
-  localparam int Scenario50ms = 6;
 
   `include "top_env.svh"
   `include "top_cmds.svh"
@@ -24,21 +15,77 @@ module tb_top #(
   `include "top_r1.svh"
   `include "top_50ms.svh"
 
-  // A constant scenario leaves the tasks of the others out of the build.
-  initial begin
-    case (SCENARIO)
-      ScenarioCmds: run_cmds();
-      ScenarioTime: run_time();
-      ScenarioAxi: run_axi();
-      ScenarioReset: run_reset();
-      ScenarioR1: run_r1();
-      Scenario50ms: run_50ms();
-      default: $fatal(1, "no scenario %0d", SCENARIO);
-    endcase
+  // SCENARIO
+  typedef enum int {
+    ScenarioNone,
+    ScenarioCmds,
+    ScenarioTime,
+    ScenarioAxi,
+    ScenarioReset,
+    ScenarioR1,
+    Scenario50ms
+  } scenario_e;
+
+  scenario_e scenario = ScenarioNone;
+
+  task automatic finish_scenario();
     check(checks > 0, "no checks ran");
     $display("%0d checks, %0d cycles", checks, cycle);
     $display("PASS");
     $finish;
+  endtask
+
+  initial begin
+    string name = "";
+    void'($value$plusargs("scenario=%s", name));
+    case (name)
+      "cmds": scenario = ScenarioCmds;
+      "time": scenario = ScenarioTime;
+      "axi": scenario = ScenarioAxi;
+      "reset": scenario = ScenarioReset;
+      "r1": scenario = ScenarioR1;
+      "50ms": scenario = Scenario50ms;
+      default: $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1 or 50ms)", name);
+    endcase
+  end
+
+  // Every test of this bench runs on one build. Each scenario has an initial block of its own
+  // and no branch around its task, so Verilator can split the long inlined body into functions
+  // of a size that the C++ compiler handles quickly.
+  initial begin
+    wait (scenario == ScenarioCmds);
+    run_cmds();
+    finish_scenario();
+  end
+
+  initial begin
+    wait (scenario == ScenarioTime);
+    run_time();
+    finish_scenario();
+  end
+
+  initial begin
+    wait (scenario == ScenarioAxi);
+    run_axi();
+    finish_scenario();
+  end
+
+  initial begin
+    wait (scenario == ScenarioReset);
+    run_reset();
+    finish_scenario();
+  end
+
+  initial begin
+    wait (scenario == ScenarioR1);
+    run_r1();
+    finish_scenario();
+  end
+
+  initial begin
+    wait (scenario == Scenario50ms);
+    run_50ms();
+    finish_scenario();
   end
 
 endmodule

@@ -1,7 +1,5 @@
 // Top-level CW interference: notches converge on a tone inside a C/A channel's band and its prompt power recovers.
-module tb_top_notch #(
-    parameter int unsigned TONE_OFFSET = 700_000  // Hz above the C/A carrier
-);
+module tb_top_notch;
 
   timeunit 1ps; timeprecision 1fs;
 
@@ -18,7 +16,8 @@ module tb_top_notch #(
   localparam real ChipRate = 1.023e6;
   localparam real Ppm = 100.0;
   localparam real Doppler = 1500.0;
-  localparam real ToneHz = Doppler + real'(TONE_OFFSET);
+  int unsigned tone_offset = 700_000;  // Hz above the C/A carrier, +tone_offset=
+  real tone_hz;
   localparam string SignalArgs = {
     "--seed 31 --ppm 100 --no-agc --gain 1.0 --ca prn=5,cn0=53,dopp=1500,code=966.3"
   };
@@ -686,9 +685,11 @@ module tb_top_notch #(
 
     #1ps rst_n = 1'b0;
     band_pulse = '0;
+    void'($value$plusargs("tone_offset=%d", tone_offset));
+    tone_hz = Doppler + real'(tone_offset);
 
     check(u_rf0.use_generator(
-          {SignalArgs, $sformatf(" --cw freq=%0d,jn=%0d", longint'(ToneHz), ToneJn)}) == 0,
+          {SignalArgs, $sformatf(" --cw freq=%0d,jn=%0d", longint'(tone_hz), ToneJn)}) == 0,
           "band 0 generator");
     clean_generator = nen_gen_dpi_open(SignalArgs);
     check(clean_generator != null, "clean generator");
@@ -744,7 +745,7 @@ module tb_top_notch #(
     end
 
     u_rf0.release_reset();
-    $display("[cycle %0d] band 0 running, tone %0d Hz above the carrier", cycle, TONE_OFFSET);
+    $display("[cycle %0d] band 0 running, tone %0d Hz above the carrier", cycle, tone_offset);
     repeat (2000) @(posedge clk);
     rd(band_reg(0, RegFeDropped), data);
     first_index = longint'(data);
@@ -760,12 +761,12 @@ module tb_top_notch #(
     rd(band_reg(0, RegFeNotch0Zero), zero);
     zero_i = shortint'(zero[15:0]);
     zero_q = shortint'(zero[31:16]);
-    tone_cycles = ToneHz / (SampleRate * (1.0 + Ppm * 1.0e-6));
+    tone_cycles = tone_hz / (SampleRate * (1.0 + Ppm * 1.0e-6));
     estimate = $atan2(real'(zero_q), real'(zero_i)) / (2.0 * 3.141592653589793);
     $display(
         "[cycle %0d] notch 0 converged by sample %0d: zero (%0d, %0d), %.0f Hz against %.0f Hz",
         cycle, u_rf0.index - first_index, zero_i, zero_q,
-        estimate * SampleRate * (1.0 + Ppm * 1.0e-6), ToneHz);
+        estimate * SampleRate * (1.0 + Ppm * 1.0e-6), tone_hz);
     check(estimate > tone_cycles - 1.0e-4 && estimate < tone_cycles + 1.0e-4, $sformatf(
           "notch 0 frequency %.6f cycles per sample, tone %.6f", estimate, tone_cycles));
 

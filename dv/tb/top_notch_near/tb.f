@@ -1,2 +1,1 @@
 -f dv/tb/top_notch/tb.f
--GTONE_OFFSET=250000
