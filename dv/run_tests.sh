@@ -43,7 +43,7 @@ run_one() {
     if [[ -f $dir/tb.f ]]; then
       model=$(build_name "$name")
       [[ -f $dir/plusargs ]] && read -r -d '' -a plusargs <"$dir/plusargs"
-      echo "build $model, plusargs ${plusargs[*]}"
+      echo "build $model ${plusargs[*]}"
 
       # The lock holds back the other tests of a shared build until it is made. They then
       # run Verilator again, which finds its output up to date and returns at once.

@@ -87,9 +87,22 @@ scripts are expected on the path.
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
 | `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows (outside CI) |
 
-`make test` takes about 50 minutes on 8 cores (the whole `.ci/run` 70 minutes), far past the ten-minute aim, mostly
-in the Verilator builds and runs of the twelve top-level tests and `regs_map` (each 15 to 37 minutes when they run
-side by side).
+`make test` took about 50 minutes on 8 cores in its last full run (the whole `.ci/run` 70 minutes), far past the
+ten-minute aim, mostly in the Verilator builds of the twelve top-level tests and `regs_map`. Since then the six tests of
+the shared top-level bench run on one build and `top_notch_near` on that of `top_notch`, which leaves seven builds of
+the top level instead of thirteen, and the C++ of every test model is compiled at `-O1` instead of `-Os` (the long
+runs of `make top-50ms` and the others keep `-Os`). The whole suite has not been timed since. The figures below were
+measured one build at a time with `BUILD_JOBS=2` on the shared machine, as CPU seconds from `/usr/bin/time` because
+the load of other jobs stretched wall times by up to four times.
+
+| Build | Verilator | C++ | `top_cmds` run |
+| --- | --- | --- | --- |
+| `top_cmds` alone, as each of the six tests was built before, `-Os` | 119 s | 811 s | 142 s |
+| `top_cmds` alone, `-O1` | | 456 s | 159 s |
+| the shared bench with all six scenarios, `-O1` | 104 s | 814 s | 150 s |
+
+`make test T="top_cmds top_time top_axi top_reset top_r1 top_50ms"` then took 1,175 s of wall time after a change to
+the bench, 992 s of it the one build, with the load of other jobs at 6 to 10 on 8 cores.
 
 ## Measured results
 
@@ -136,7 +149,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive as unmet checks in `dv/mutants/known_survivors.txt`: all four are equivalent by reading but not proved.
 - Coverage (90% of lines and branches) has not been measured.
 - Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared include, which only some benches use.
-- `make test` takes about 50 minutes, far past the ten-minute aim, because each top-level test builds its own Verilator model.
+- `make test` has not been timed since its builds were shared, and it is expected to stay past the ten-minute aim: seven Verilator builds of the top level remain (the shared bench, `top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock` and `regs_map`), and the two measured take 8 and 14 CPU minutes of C++ at `-O1`.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, mostly flops of the context registers, the tap accumulators and the dump FIFO (`doc/synthesis.rst`), so the full design is laid out unit by unit. Only `nen_fe` has been laid out.
