@@ -71,8 +71,9 @@ of 72 channels and a 2 ms slice of the all-channel run pass at the top level aga
 ## Building and testing
 
 The test command is `.ci/run`. It installs the Debian and Python packages it uses (galois and NumPy go into a
-virtual environment under `build/`) and runs the four checks below. Verilator, slang, Yosys and the OpenROAD flow
-scripts are expected on the path.
+virtual environment under `build/`) and runs `make lint`, `make test`, `make elab`, `make formal-ci`, `make mutants`
+and `make coverage`. Verilator, slang, Yosys, SymbiYosys with yices and btormc, and the OpenROAD flow scripts are
+expected on the path.
 
 | Target | What it does |
 | --- | --- |
@@ -81,7 +82,7 @@ scripts are expected on the path.
 | `make test T=name` | one test |
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate RTL faults of `doc/mutants.rst` for the admitted units, each applied to a copy |
-| `make coverage` | line and branch coverage of the unit tests over `rtl/`, with the exclusions of `dv/coverage_exclude.txt`, failing below 90% (outside CI, about an hour at `JOBS=2` from an empty build folder) |
+| `make coverage` | line and branch coverage of the unit tests over `rtl/`, with the exclusions of `dv/coverage_exclude.txt`, failing below 90% (in CI, about an hour at `JOBS=2` from an empty build folder) |
 | `make formal` | the bounded proofs of the lane scheduler and the NCO command queue in SymbiYosys at full depth (outside CI) |
 | `make formal-ci` | the same properties at reduced depths, two tasks at a time (in CI, 4 min 20 s of processor time) |
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
