@@ -91,22 +91,12 @@ expected on the path.
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
 | `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows (outside CI) |
 
-`make test` took about 50 minutes on 8 cores in its last full run (the whole `.ci/run` 70 minutes), far past the
-ten-minute aim, mostly in the Verilator builds of the twelve top-level tests and `regs_map`. Since then the six tests of
-the shared top-level bench run on one build and `top_notch_near` on that of `top_notch`, which leaves seven builds of
-the top level instead of thirteen, and the C++ of every test model is compiled at `-O1` instead of `-Os` (the long
-runs of `make top-50ms` and the others keep `-Os`). The whole suite has not been timed since. The figures below were
-measured one build at a time with `BUILD_JOBS=2` on the shared machine, as CPU seconds from `/usr/bin/time` because
-the load of other jobs stretched wall times by up to four times.
-
-| Build | Verilator | C++ | `top_cmds` run |
-| --- | --- | --- | --- |
-| `top_cmds` alone, as each of the six tests was built before, `-Os` | 119 s | 811 s | 142 s |
-| `top_cmds` alone, `-O1` | | 456 s | 159 s |
-| the shared bench with all six scenarios, `-O1` | 104 s | 814 s | 150 s |
-
-`make test T="top_cmds top_time top_axi top_reset top_r1 top_50ms"` then took 1,175 s of wall time after a change to
-the bench, 992 s of it the one build, with the load of other jobs at 6 to 10 on 8 cores.
+Tests that share a bench share one Verilator build: the six tests of the shared top-level bench, and `top_notch_near`
+with `top_notch`, which leaves seven builds of the top level. The C++ of every test model is compiled at `-O1`, which
+nearly halves the compile of a top-level build against `-Os` and costs about a tenth in run time (the long runs of
+`make top-50ms` and the others keep `-Os`). On a clean clone on 8 cores `make test` took 22 minutes, its longest test
+`top_cmds` 1,007 s including the shared build, and the whole `.ci/run` 41 minutes, past the ten-minute and
+half-hour aims.
 
 ## Measured results
 
@@ -153,7 +143,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `make coverage` measures only the 40 unit tests, the `dv/tb` benches whose build does not reach `rtl/nen_top.f`. The top-level tests and `regs_map` stay out because each takes 15 to 30 minutes to build, so `nen_top`, `nen_band`, `nen_lane_crossing`, `nen_axil_demux` and the four `nen_regs_chan` files are excluded unmeasured, and `nen_regs` reaches only 70.6% of its line points. The test plan's cover points are checked by directed tests but not collected as functional coverage.
 - Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared includes, which only some benches use. The default taps and loop coefficients come from one of them in `top_smoke`, `top_notch`, `top_epoch`, `top_lock` and `dv_loop_closure`, but the shared bench still has its own copy.
-- `make test` has not been timed since its builds were shared, and it is expected to stay past the ten-minute aim: seven Verilator builds of the top level remain (the shared bench, `top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock` and `regs_map`), and the two measured take 8 and 14 CPU minutes of C++ at `-O1`.
+- `make test` takes 22 minutes on 8 cores against the ten-minute aim, and the whole `.ci/run` 41 minutes against half an hour. Seven Verilator builds of the top level remain (the shared bench, `top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock` and `regs_map`).
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, mostly flops of the context registers, the tap accumulators and the dump FIFO (`doc/synthesis.rst`), so the full design is laid out unit by unit. Only `nen_fe` has been laid out.
