@@ -19,19 +19,8 @@ if (($# > 0)) && [[ $1 == -- ]]; then
   boxes=$*
 fi
 out=$(realpath -m "${BUILD:-build}/mutants/miter_$id")
-here=$PWD
-row=$(python3 dv/mutants/mutate.py rows doc/mutants.rst | awk -F'\t' -v id="$id" '$1 == id')
-IFS=$'\t' read -r _ _ file line old new _ <<<"$row"
-[[ -n $file ]] || { echo "$id: no such row"; exit 1; }
-
-rm -rf "$out"
-mkdir -p "$out/gate"
-tar -cf - rtl | tar -xf - -C "$out/gate"
-python3 dv/mutants/mutate.py apply "$out/gate" "$file" "$line" "$old" "$new"
-
-absolute() { grep -v '^//' "$1" | sed "s|^rtl/|$2/rtl/|"; }
-absolute "$list" "$here" >"$out/gold.f"
-absolute "$list" "$out/gate" >"$out/gate.f"
+source dv/mutants/copies.sh
+mutant_copies "$id" "$out" "$list"
 
 # Reset in the first step
 cat >"$out/bind.sv" <<SV
