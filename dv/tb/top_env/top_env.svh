@@ -368,14 +368,7 @@
     return x - $floor(x);
   endfunction
 
-  function automatic void default_taps(ref chan_cfg_t cfg);
-    cfg.tap_offset[TapVeryEarly] = 10'sd64;
-    cfg.tap_offset[TapEarly] = 10'sd32;
-    cfg.tap_offset[TapPrompt] = 10'sd0;
-    cfg.tap_offset[TapLate] = -10'sd32;
-    cfg.tap_offset[TapVeryLate] = -10'sd64;
-    cfg.tap_offset[TapNoise] = 10'sd256;
-  endfunction
+  `include "dv/common/nen_chan_setup.svh"
 
   // Start state from the generator's truth at the first sample of the start block. The carrier
   // and code rates follow the band's sample clock, so a channel on the signal stays on it. A band
@@ -407,34 +400,6 @@
     cfg.start_block = block_num_t'(start_block);
     cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
     return cfg;
-  endfunction
-
-  // gain per unit of error, scaled by 2^scale, with the largest shift that keeps a 16-bit mantissa
-  function automatic loop_gain_t make_gain(real value, int scale);
-    loop_gain_t gain = '0;
-    real target = value * (2.0 ** scale);
-    for (int shift = 63; shift >= 0; shift--) begin
-      real mant = target / (2.0 ** shift);
-      if (mant >= 16384.0 && mant < 32767.5) begin
-        gain.mant  = LoopMantWidth'(longint'(mant));
-        gain.shift = LoopShiftWidth'(shift);
-        return gain;
-      end
-    end
-    return gain;
-  endfunction
-
-  // 1 ms integrations: third-order 15 Hz PLL, first-order 1 Hz DLL at one chip spacing
-  function automatic loop_coef_t make_coef(real carrier_hz);
-    loop_coef_t coef = '0;
-    real t = 1.0e-3;
-    real w = 15.0 / 0.7845;
-    coef.pll_prop = make_gain(2.4 * w / SampleRate, 64);
-    coef.pll_vel  = make_gain(1.1 * w * w * t / SampleRate, 64);
-    coef.pll_acc  = make_gain(w * w * w * t * t / SampleRate, 64);
-    coef.dll_prop = make_gain(4.0 * 1.0 * 0.5 / SampleRate, 66);
-    coef.code_aid = make_gain(ChipRate / carrier_hz, 48);
-    return coef;
   endfunction
 
   // ==========================================================================
@@ -524,7 +489,7 @@
     c.matched = 0;
     c.resync = 1'b0;
     c.skipped = 0;
-    c.coef = make_coef((c.band == 0) ? 1575.42e6 : 1176.45e6);
+    c.coef = make_coef((c.band == 0) ? 1575.42e6 : 1176.45e6, 1.0e-3);
     write_coef(channel, c.coef);
     stage_channel(cfg);
     commit_channel(channel, CommitStart, generation);

@@ -142,7 +142,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Both proofs are bounded: the scheduler at depths 16, 12 and 24 with 12-bit block numbers (an unbounded abc pdr run had not finished after 25 minutes), the command queue at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs them at depths 10, 10 and 13 and leaves out the scheduler's wait bound, which is first reached at step 20.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `make coverage` measures only the 40 unit tests, the `dv/tb` benches whose build does not reach `rtl/nen_top.f`. The top-level tests and `regs_map` stay out because each takes 15 to 30 minutes to build, so `nen_top`, `nen_band`, `nen_lane_crossing`, `nen_axil_demux` and the four `nen_regs_chan` files are excluded unmeasured, and `nen_regs` reaches only 70.6% of its line points. The test plan's cover points are checked by directed tests but not collected as functional coverage.
-- Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared includes, which only some benches use. The default taps and loop coefficients come from one of them in `top_smoke`, `top_notch`, `top_epoch`, `top_lock` and `dv_loop_closure`, but the shared bench still has its own copy.
+- Test-bench scaffolding (clock, reset, host and DPI set-up, register helpers) still repeats across the top-level benches outside the shared one (`top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock`, `regs_map`) and across the front-end unit benches; `dv/common` holds the shared includes, which only some benches use. The default taps and loop coefficients come from one of them in every top-level bench and `dv_loop_closure`. The feed of the front-end model into the ring model is still written out in each top-level bench and in `dv_loop_closure`.
 - `make test` takes 22 minutes on 8 cores against the ten-minute aim, and the whole `.ci/run` 41 minutes against half an hour. Seven Verilator builds of the top level remain (the shared bench, `top_smoke`, `top_notch`, `top_acq`, `top_epoch`, `top_lock` and `regs_map`).
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
