@@ -5,8 +5,8 @@ Acquisition
 a job in the acquisition register block and pushes it into a four-entry queue. A job either captures a new snapshot
 from a band's ring or reuses the last one, then streams every Doppler bin of the snapshot back to back through a
 carrier wipe, a forward FFT, the product with the stored code spectrum, an inverse FFT and the coherent and
-non-coherent sums. The peak of every bin, the best and second peaks, a noise sum and the detection decision leave as
-records on the acquisition ring (``nen_dma`` record port 2).
+non-coherent sums. The peak of every bin, the best peak with the second peak of its bin, a noise sum and the detection
+decision leave as records on the acquisition ring (``nen_dma`` record port 2).
 
 All arithmetic below is two's complement integer and exact unless a width or rounding is stated. ``>>>`` is an
 arithmetic right shift (floor), and ``round16384(v)`` is the nearest integer to v with ties away from zero.
@@ -22,7 +22,7 @@ arithmetic right shift (floor), and ``round16384(v)`` is the nearest integer to 
                                        |
                      code spectrum RAM <--+--> product --> inverse FFT --> coherent sums --> |S|^2 sums
                                                                                              |
-                                                   records <-- second peak, decision <-- bin peaks, noise
+                                                    records <-- decision <-- bin peaks, second peaks, noise
 
 Design
 ------
@@ -54,10 +54,12 @@ The unit is split into sub-units, each with its own file.
      - read-modify-write of a point stream in a RAM of wide words
    * - ``nen_acq_coh``, ``nen_acq_ncoh``
      - coherent sums, squared magnitudes and non-coherent sums
+   * - ``nen_acq_sort``
+     - sorted list of the six top-ranked lags of a bin, one point per cycle
    * - ``nen_acq_peak``
-     - bin peaks, best bin and noise while the last group of every bin streams out
+     - peak and second peak of every bin, best bin and noise while the last group of every bin streams out
    * - ``nen_acq_record``
-     - second peak, detection test, bin and result records
+     - detection test, bin and result records
    * - ``nen_acq_search``
      - sequencing of the code transform, the data stream and the pipeline flushes
 
@@ -365,21 +367,46 @@ whatever the roundings carry above 32,767.
 Peaks and decision
 ------------------
 
-The peaks are taken while the last group of each bin streams out, with no search of a RAM:
+The peaks are taken while the last group of each bin streams out, with no search of a RAM. Within a bin, lag x ranks
+above lag y if A_b[x] > A_b[y], or if the two are equal and x < y.
 
 .. code-block:: none
 
-   peak_b   = max over valid n of A_b[n],  phase_b = lowest n reaching it
-   noise    = sum over b and valid n of A_b[n]                                   64-bit
-   best     = max over b of peak_b, lowest b on a tie,  best_phase = phase_best
-   second   = max over b with d(phase_b, best_phase) > 2 of peak_b, lowest b on a tie
-              d = min(|dp|, N - |dp|) in full mode, |dp| in half mode
-              if no bin qualifies, second_valid = 0 and the second fields are 0
-   detected = best * bins * 2^(log2 L + 8) > threshold * noise                   exact, unsigned
+   peak_b, phase_b = A_b[n] and n of the top-ranked valid lag n of bin b
+   d(x, y)         = min(|x - y|, N - |x - y|) in full mode, |x - y| in half mode
+   second_b        = A_b[s] and s of the top-ranked valid lag s with d(s, phase_b) > 2
+                     second_valid_b = 0 and second_b = 0 if no valid lag qualifies
+   noise           = sum over b and valid n of A_b[n]                                   64-bit
+   best            = max over b of peak_b, lowest b on a tie,  best_phase = phase_best
+   detected        = best * bins * 2^(log2 L + 8) > threshold * noise                   exact, unsigned
 
-The bin peaks are kept in a 64-entry table of flops. Once the last bin is in, ``nen_acq_record`` passes over the
-table once, one entry per cycle, to find the second peak, while both products of the detection test are made one bit
-per cycle. It then reads the table again, six entries per bin record.
+The result record carries the second peak of the best bin, which is the noise floor at the best Doppler outside the
+code-phase neighbourhood of the peak. The peaks of other bins are not compared, because the bins next to the best one
+sit on the same correlation peak.
+
+``nen_acq_sort`` keeps the six top-ranked valid lags of the bin as a sorted list of (A_b[n], n) and takes one point
+per cycle. Six entries are enough: the neighbourhood holds at most four lags besides the peak, so at most four lags
+rank between the peak and the second. The list is a chain of six cells. Each cell keeps the higher-ranked of its
+entry and the arriving point and passes the other to the next cell a cycle later, so the cells stay sorted and every
+cell makes one rank comparison per cycle. The comparison splits the 51-bit key (A, inverted lag) into a 19-bit and a
+32-bit part compared side by side, so no comparator is wider than 32 bits. The end of a bin follows its last point
+down the chain, one cell per cycle, and each cell hands its final entry to a drain as the end passes it. The next bin
+therefore enters the chain with no gap.
+
+The drain delivers the list from the top, one entry per cycle. ``nen_acq_peak`` takes the first entry as the bin's
+peak and keeps the first later entry outside the neighbourhood as its second, after two stages for the distance and
+the test. The peak, the second and its valid flag are written together into the bin table, a 64-entry table of flops.
+The lags L to N - 1 of half mode pass through the stream but are not valid.
+
+Every legal job has at least L = 512 valid lags in a bin, and at most five of them (the peak and four others) lie in
+the neighbourhood. A bin without a second peak therefore cannot occur in a legal job, and second_valid is set in the
+result of every search. We keep the valid flag and its record bit for a list of fewer than six entries, and the
+assertion ``SecondFound`` in ``nen_acq_peak`` checks that a bin without a second never occurs. Assertions in
+``nen_acq_sort`` check at every cycle that the entries of one bin are sorted by rank with no lag twice, and that
+every point passed on ranks below the entry kept.
+
+Once the last bin is in, ``nen_acq_record`` reads the best bin's entry of the table for the second peak while it makes
+both products of the detection test one bit per cycle. It then reads the table again, six entries per bin record.
 
 Records
 -------
@@ -430,7 +457,7 @@ Result record (0x05):
      - detected (0 unless Done)
    * - 0
      - 52
-     - second_valid
+     - second_valid, the best bin has a second peak
    * - 0
      - 53
      - half
@@ -445,7 +472,8 @@ Result record (0x05):
      - best value, best phase, best bin (0 unless Done)
    * - 1
      - 101:64, 114:102, 121:115
-     - second value, second phase, second bin
+     - second value and second phase of the best bin (0 if second_valid is clear), second bin (always the best
+       bin)
    * - 2
      - 63:0
      - noise
@@ -597,8 +625,10 @@ Latency and throughput
      - 2
    * - squares and non-coherent sum
      - 6
-   * - bin peak and noise
+   * - noise
      - 1
+   * - bin peak and second peak into the bin table
+     - 10
 
 For the target case (one GPS L1 C/A PRN, 41 bins, N = 2,048, Ncoh = 1, Nnc = 10) the data stream is 410 blocks of
 2,048 cycles (839,680), to which the code transform (about 2,100 cycles of replica and 2,091 of flush), the two fills
@@ -637,9 +667,12 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        mode with start chip 700, and 8,192 with two coherent blocks on a memory code read through a code RAM model;
        a capture of the next block with a negative mix step; a late capture; a band reset of a running capture
        and of a waiting one; a reuse job after the band reset (NoSnapshot); a full-scale capture of 32,768 points
-       searched at N = 8,192 all coherent (peak 0.87 x 2^37) and all non-coherent. Random ready on the record
-       port and the code RAM.
-     - passes, 24 records. Target case 848,394 search cycles.
+       searched at N = 8,192 all coherent (peak 0.87 x 2^37) and all non-coherent. Ten more jobs of 1,024 points
+       on three bins place the second peak of the best bin: far from the peak, three lags away with a larger value
+       two lags away, across the wrap from both ends, in half mode where only a wrapped distance would exclude it,
+       below all four neighbours of the peak, on tied values, and on an all-zero snapshot in both modes. Random
+       ready on the record port and the code RAM.
+     - passes, 44 records of 21 jobs. Target case 848,371 search cycles.
    * - ``acq_trials``
      - The first 10 trials of ``make acq-trials`` (below).
      - passes, 10 of 10 agree

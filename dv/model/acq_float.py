@@ -88,6 +88,18 @@ def lag_distance(a, b, n_points, half):
     return d if half else min(d, n_points - d)
 
 
+def in_bin_second(row, phase, n_points, half):
+    """The largest value of one bin more than two lags from its peak, lowest lag on a tie, or None."""
+    d = np.abs(np.arange(len(row)) - phase)
+    if not half:
+        d = np.minimum(d, n_points - d)
+    far = d > 2
+    if not far.any():
+        return None
+    masked = np.where(far, row, -np.inf)
+    return int(np.argmax(masked))
+
+
 def decide(job, table):
     n_points = 1 << job["log2_points"]
     lags = table.shape[1]
@@ -97,12 +109,7 @@ def decide(job, table):
     best_bin = int(np.argmax(peak))
     best = float(peak[best_bin])
     best_phase = int(phase[best_bin])
-    second_bin = None
-    for b in range(table.shape[0]):
-        if lag_distance(int(phase[b]), best_phase, n_points, job["half"]) <= 2:
-            continue
-        if second_bin is None or peak[b] > peak[second_bin]:
-            second_bin = b
+    second_phase = in_bin_second(table[best_bin], best_phase, n_points, job["half"])
     detected = best * table.shape[0] * lags * 256.0 > job["threshold"] * noise
     return {
         "table": table,
@@ -112,10 +119,10 @@ def decide(job, table):
         "best": best,
         "best_bin": best_bin,
         "best_phase": best_phase,
-        "second_valid": second_bin is not None,
-        "second": float(peak[second_bin]) if second_bin is not None else 0.0,
-        "second_bin": second_bin if second_bin is not None else 0,
-        "second_phase": int(phase[second_bin]) if second_bin is not None else 0,
+        "second_valid": second_phase is not None,
+        "second": float(table[best_bin, second_phase]) if second_phase is not None else 0.0,
+        "second_bin": best_bin,
+        "second_phase": second_phase if second_phase is not None else 0,
         "detected": bool(detected),
         "ratio": best * table.shape[0] * lags / noise if noise > 0 else float("inf"),
     }

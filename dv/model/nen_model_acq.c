@@ -384,6 +384,8 @@ void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_res
   unsigned lags = job->half ? n_points / 2 : n_points;
   unsigned log2_lags = job->half ? job->log2_points - 1 : job->log2_points;
   r->noise = 0;
+
+  /* peak and in-bin second: a lag ranks above another by value, then by the lower lag */
   for (unsigned b = 0; b < job->bins; b++) {
     const uint64_t *a = table + (size_t)b * n_points;
     r->peak[b] = a[0];
@@ -395,7 +397,19 @@ void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_res
         r->phase[b] = n;
       }
     }
+    r->bin_second_valid[b] = 0;
+    r->bin_second[b] = 0;
+    r->bin_second_phase[b] = 0;
+    for (unsigned n = 0; n < lags; n++) {
+      if (lag_distance(n, r->phase[b], n_points, job->half) <= 2) continue;
+      if (!r->bin_second_valid[b] || a[n] > r->bin_second[b]) {
+        r->bin_second[b] = a[n];
+        r->bin_second_phase[b] = n;
+        r->bin_second_valid[b] = 1;
+      }
+    }
   }
+
   r->best = r->peak[0];
   r->best_bin = 0;
   for (unsigned b = 1; b < job->bins; b++)
@@ -404,18 +418,10 @@ void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_res
       r->best_bin = b;
     }
   r->best_phase = r->phase[r->best_bin];
-  r->second_valid = 0;
-  r->second = 0;
-  r->second_bin = r->second_phase = 0;
-  for (unsigned b = 0; b < job->bins; b++) {
-    if (lag_distance(r->phase[b], r->best_phase, n_points, job->half) <= 2) continue;
-    if (!r->second_valid || r->peak[b] > r->second) {
-      r->second = r->peak[b];
-      r->second_bin = b;
-      r->second_phase = r->phase[b];
-      r->second_valid = 1;
-    }
-  }
+  r->second_bin = r->best_bin;
+  r->second_valid = r->bin_second_valid[r->best_bin];
+  r->second = r->bin_second[r->best_bin];
+  r->second_phase = r->bin_second_phase[r->best_bin];
   unsigned __int128 lhs = (unsigned __int128)r->best * job->bins;
   lhs <<= log2_lags + 8;
   unsigned __int128 rhs = (unsigned __int128)job->threshold * r->noise;

@@ -115,13 +115,17 @@ typedef struct {
   long fft_wraps;        /* rail values outside 24 bits in either transform */
   long coherent_wraps;   /* coherent sums outside 20 bits */
   long power_wraps;      /* non-coherent sums outside 38 bits */
+  uint64_t bin_second[NEN_ACQ_MAX_BINS];        /* in-bin second of each bin */
+  unsigned bin_second_phase[NEN_ACQ_MAX_BINS];
+  unsigned bin_second_valid[NEN_ACQ_MAX_BINS];
 } nen_acq_result_t;
 
 /* Search of points[0..T-1]. table, if not NULL, receives A_b[n] at table[b * N + n] for the valid lags. */
 int nen_acq_search(const nen_acq_job_t *job, const uint8_t *points, const uint64_t *code_ram,
                    nen_acq_result_t *result, uint64_t *table);
 
-/* peak, second peak, noise and decision from the A_b tables alone */
+/* Peaks, in-bin second peaks, noise and decision from the A_b tables alone. The result's second peak is the best
+   bin's own second: the top-ranked lag more than two lags from the best phase. */
 void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_result_t *result);
 
 /* ========================================================================== */

@@ -87,6 +87,28 @@ void nen_acq_dpi_ring_flags(int band, long long block, int gap, int overflow, in
   b->band_gen = (unsigned)band_gen & 0xffu;
 }
 
+/* Testbenches without the lane model do not link nen_model_lane.c, so its ring reader is weak here. */
+#pragma weak nen_ring_read
+
+/* Copies blocks first to last (inclusive) of a lane ring model, samples and flags, into the store of band.
+   Returns -1 if the ring no longer holds one of them. */
+int nen_acq_dpi_ring_copy(int band, void *ring, long long first, long long last) {
+  if (!nen_ring_read) return -1;
+  for (uint64_t block = (uint64_t)first; block <= (uint64_t)last; block++) {
+    store_block_t *b = store_find(band, block, 1);
+    nen_block_flags_t flags;
+    for (unsigned k = 0; k < NEN_BLOCK_SAMPLES; k++) {
+      if (nen_ring_read((const nen_ring_t *)ring, block * NEN_BLOCK_SAMPLES + k, &b->sample[k], &flags)) return -1;
+    }
+    b->gap = flags.gap;
+    b->overflow = flags.overflow;
+    b->overrun = flags.overrun;
+    b->blanked = flags.blanked;
+    b->band_gen = flags.band_gen & 0xffu;
+  }
+  return 0;
+}
+
 /* ========================================================================== */
 /* JOBS                                                                        */
 /* ========================================================================== */
@@ -108,6 +130,7 @@ static struct {
   nen_acq_outcome_t outcome;
 } last;
 static nen_acq_result_t result;
+static uint64_t result_table[NEN_ACQ_MAX_BINS * NEN_ACQ_MAX_POINTS];
 static nen_acq_outcome_t outcome;
 static nen_acq_record_t records[NEN_ACQ_MAX_RECORDS];
 static int record_count;
@@ -225,7 +248,7 @@ int nen_acq_dpi_expect(int status, long long start_block) {
     outcome.band_gen = b ? b->band_gen : 0;
   }
 
-  if (outcome.status == NEN_ACQ_DONE) nen_acq_search(&job, snapshot, code_ram, &result, NULL);
+  if (outcome.status == NEN_ACQ_DONE) nen_acq_search(&job, snapshot, code_ram, &result, result_table);
   record_count = nen_acq_records(&job, &outcome, outcome.status == NEN_ACQ_DONE ? &result : NULL, records);
   return record_count;
 }
@@ -242,7 +265,8 @@ long long nen_acq_dpi_record_word(int record, int beat, int half) {
 
 enum {
   RESULT_DETECTED, RESULT_BEST, RESULT_BEST_BIN, RESULT_BEST_PHASE, RESULT_SECOND_VALID, RESULT_NOISE,
-  RESULT_FFT_WRAPS, RESULT_COHERENT_WRAPS, RESULT_POWER_WRAPS, RESULT_STATUS
+  RESULT_FFT_WRAPS, RESULT_COHERENT_WRAPS, RESULT_POWER_WRAPS, RESULT_STATUS, RESULT_SECOND, RESULT_SECOND_BIN,
+  RESULT_SECOND_PHASE
 };
 
 long long nen_acq_dpi_result(int field) {
@@ -257,8 +281,20 @@ long long nen_acq_dpi_result(int field) {
     case RESULT_COHERENT_WRAPS: return result.coherent_wraps;
     case RESULT_POWER_WRAPS: return result.power_wraps;
     case RESULT_STATUS: return outcome.status;
+    case RESULT_SECOND: return (long long)result.second;
+    case RESULT_SECOND_BIN: return result.second_bin;
+    case RESULT_SECOND_PHASE: return result.second_phase;
     default: return 0;
   }
+}
+
+/* A_b[n] of the last searched job, 0 outside its bins and valid lags */
+long long nen_acq_dpi_table(int bin, int lag) {
+  unsigned n_points = 1u << job.log2_points;
+  unsigned lags = job.half ? n_points / 2 : n_points;
+  if (outcome.status != NEN_ACQ_DONE || bin < 0 || (unsigned)bin >= job.bins || lag < 0 || (unsigned)lag >= lags)
+    return 0;
+  return (long long)result_table[(size_t)bin * n_points + (unsigned)lag];
 }
 
 static int8_t replica_cache[NEN_ACQ_MAX_POINTS];

@@ -20,6 +20,8 @@ package nen_model_acq_dpi;
   import "DPI-C" function void nen_acq_dpi_ring_flags(input int band, input longint block, input int gap,
                                                       input int overflow, input int overrun, input int blanked,
                                                       input int band_gen);
+  import "DPI-C" function int nen_acq_dpi_ring_copy(input int band, input chandle ring, input longint first,
+                                                    input longint last);
   import "DPI-C" function void nen_acq_dpi_code_ram_write(input int addr, input longint data);
 
   // JOBS
@@ -33,6 +35,7 @@ package nen_model_acq_dpi;
   import "DPI-C" function longint nen_acq_dpi_capture_used();
   import "DPI-C" function longint nen_acq_dpi_record_word(input int record, input int beat, input int half);
   import "DPI-C" function longint nen_acq_dpi_result(input int field);
+  import "DPI-C" function longint nen_acq_dpi_table(input int bin, input int lag);
   import "DPI-C" function int nen_acq_dpi_snapshot_save(input string path);
   import "DPI-C" function int nen_acq_dpi_replica_value(input int p);
   import "DPI-C" function string nen_acq_dpi_chips_file(input int base, input int length);
@@ -53,6 +56,9 @@ package nen_model_acq_dpi;
   localparam int ResultCoherentWraps = 7;
   localparam int ResultPowerWraps = 8;
   localparam int ResultStatus = 9;
+  localparam int ResultSecond = 10;
+  localparam int ResultSecondBin = 11;
+  localparam int ResultSecondPhase = 12;
 
   // job fields as the staging registers hold them
   typedef struct {

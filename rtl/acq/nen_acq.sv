@@ -135,14 +135,14 @@ module nen_acq
   // ==========================================================================
   // SEARCH
   // ==========================================================================
-  logic                              search_start;
-  logic                              search_done;
-  acq_bin_peak_t                     best;
-  logic          [  AcqBinWidth-1:0] best_bin;
-  logic          [AcqNoiseWidth-1:0] noise;
-  logic          [  AcqBinWidth-1:0] read_bin;
-  acq_bin_peak_t                     read_peak;
-  logic                              reuse_ok;
+  logic                               search_start;
+  logic                               search_done;
+  acq_bin_peak_t                      best;
+  logic           [  AcqBinWidth-1:0] best_bin;
+  logic           [AcqNoiseWidth-1:0] noise;
+  logic           [  AcqBinWidth-1:0] read_bin;
+  acq_bin_entry_t                     read_entry;
+  logic                               reuse_ok;
 
   assign reuse_ok = snapshot_q.valid && (snapshot_q.points >= entry_points);
   assign search_start = (job_pop && !entry.band_reset && entry.job.capture == CaptureReuse && reuse_ok) ||
@@ -169,7 +169,7 @@ module nen_acq
       .best_bin_o      (best_bin),
       .noise_o         (noise),
       .read_bin_i      (read_bin),
-      .read_peak_o     (read_peak)
+      .read_entry_o    (read_entry)
   );
 
   // ==========================================================================
@@ -178,27 +178,27 @@ module nen_acq
   logic record_busy;
 
   nen_acq_record u_record (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (state_q == JobRecordStart),
-      .job_i      (job_q),
-      .status_i   (status_q),
-      .captured_i (captured_q),
-      .points_i   (captured_points_q),
-      .index_i    (index_q),
-      .flags_i    (flags_q),
-      .cycles_i   (cycles_q),
-      .busy_o     (record_busy),
-      .best_i     (best),
-      .best_bin_i (best_bin),
-      .noise_i    (noise),
-      .read_bin_o (read_bin),
-      .read_peak_i(read_peak),
-      .rec_valid_o(rec_valid_o),
-      .rec_ready_i(rec_ready_i),
-      .rec_o      (rec_o),
-      .result_o   (result),
-      .detected_o (detected)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (state_q == JobRecordStart),
+      .job_i       (job_q),
+      .status_i    (status_q),
+      .captured_i  (captured_q),
+      .points_i    (captured_points_q),
+      .index_i     (index_q),
+      .flags_i     (flags_q),
+      .cycles_i    (cycles_q),
+      .busy_o      (record_busy),
+      .best_i      (best),
+      .best_bin_i  (best_bin),
+      .noise_i     (noise),
+      .read_bin_o  (read_bin),
+      .read_entry_i(read_entry),
+      .rec_valid_o (rec_valid_o),
+      .rec_ready_i (rec_ready_i),
+      .rec_o       (rec_o),
+      .result_o    (result),
+      .detected_o  (detected)
   );
 
   // ==========================================================================

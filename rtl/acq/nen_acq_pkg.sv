@@ -22,6 +22,8 @@ package nen_acq_pkg;
   localparam int unsigned AcqMaxLog2 = 13;
   localparam int unsigned AcqMaxBins = 64;
   localparam int unsigned AcqMaxSums = 32;
+  localparam int unsigned AcqListEntries = 6;  // top-ranked lags kept per bin
+  localparam int unsigned AcqNearLags = 2;  // neighbourhood of a peak, each side
 
   localparam int unsigned AcqLagWidth = AcqMaxLog2;  // lag or point of a block
   localparam int unsigned AcqSnapWidth = 15;  // point of the snapshot
@@ -112,6 +114,13 @@ package nen_acq_pkg;
     logic [AcqPowerWidth-1:0] peak;
     logic [AcqLagWidth-1:0]   phase;
   } acq_bin_peak_t;
+
+  // bin table entry: the peak and the largest sum outside its neighbourhood
+  typedef struct packed {
+    acq_bin_peak_t top;
+    logic          second_valid;
+    acq_bin_peak_t second;
+  } acq_bin_entry_t;
 
   // points of a job: Ncoh * Nnc * N
   /* verilator lint_off UNUSEDSIGNAL */

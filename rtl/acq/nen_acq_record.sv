@@ -1,31 +1,31 @@
-// Second peak, detection test and the bin and result records of a job.
+// Detection test and the bin and result records of a job.
 module nen_acq_record
   import nen_pkg::*;
   import nen_acq_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   start_i,
-    input  acq_job_t                               job_i,
-    input  acq_status_e                            status_i,
-    input  logic                                   captured_i,
-    input  logic          [AcqPointCountWidth-1:0] points_i,     // captured by this job
-    input  sample_index_t                          index_i,
-    input  rec_flags_t                             flags_i,
-    input  logic          [                  31:0] cycles_i,     // search cycles so far
-    output logic                                   busy_o,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    start_i,
+    input  acq_job_t                                job_i,
+    input  acq_status_e                             status_i,
+    input  logic                                    captured_i,
+    input  logic           [AcqPointCountWidth-1:0] points_i,      // captured by this job
+    input  sample_index_t                           index_i,
+    input  rec_flags_t                              flags_i,
+    input  logic           [                  31:0] cycles_i,      // search cycles so far
+    output logic                                    busy_o,
     // search results
-    input  acq_bin_peak_t                          best_i,
-    input  logic          [       AcqBinWidth-1:0] best_bin_i,
-    input  logic          [     AcqNoiseWidth-1:0] noise_i,
-    output logic          [       AcqBinWidth-1:0] read_bin_o,
-    input  acq_bin_peak_t                          read_peak_i,
+    input  acq_bin_peak_t                           best_i,
+    input  logic           [       AcqBinWidth-1:0] best_bin_i,
+    input  logic           [     AcqNoiseWidth-1:0] noise_i,
+    output logic           [       AcqBinWidth-1:0] read_bin_o,
+    input  acq_bin_entry_t                          read_entry_i,
     // record port
-    output logic                                   rec_valid_o,
-    input  logic                                   rec_ready_i,
-    output record_t                                rec_o,
-    output logic                                   result_o,     // result record handed over
-    output logic                                   detected_o
+    output logic                                    rec_valid_o,
+    input  logic                                    rec_ready_i,
+    output record_t                                 rec_o,
+    output logic                                    result_o,      // result record handed over
+    output logic                                    detected_o
 );
 
   localparam int unsigned EntriesPerRecord = 6;
@@ -33,68 +33,46 @@ module nen_acq_record
   localparam int unsigned MultiplyBits = AcqThresholdWidth;
   localparam int unsigned LeftWidth = AcqPowerWidth + AcqBinWidth + AcqMaxLog2 + 8;
   localparam int unsigned RightWidth = AcqNoiseWidth + AcqThresholdWidth;
-  localparam int unsigned DistanceWidth = AcqLagWidth + 1;
 
   typedef enum logic [2:0] {
     RecordIdle,
-    RecordScan,   // second peak and detection products
+    RecordTest,   // detection products, second peak of the best bin
     RecordFill,   // entries of a bin record
     RecordBins,   // bin record offered
     RecordResult  // result record offered
   } record_state_e;
 
-  record_state_e                          state_q;
+  record_state_e                            state_q;
   /* verilator lint_off UNUSEDSIGNAL */  // code and capture fields
-  acq_job_t                               job_q;
+  acq_job_t                                 job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  acq_status_e                            status_q;
-  logic                                   captured_q;
-  logic          [AcqPointCountWidth-1:0] points_q;
-  sample_index_t                          index_q;
-  rec_flags_t                             flags_q;
-  acq_bin_peak_t                          best_q;
-  logic          [       AcqBinWidth-1:0] best_bin_q;
-  logic          [     AcqNoiseWidth-1:0] noise_q;
-  logic          [       AcqBinWidth-1:0] bin_q;  // next bin to read
-  logic          [       AcqBinWidth-1:0] first_bin_q;  // first bin of the record being filled
-  logic          [                   2:0] entry_q;
-  logic          [       AcqBinWidth-1:0] bins_q;
-  logic                                   offer_q;
+  acq_status_e                              status_q;
+  logic                                     captured_q;
+  logic          [  AcqPointCountWidth-1:0] points_q;
+  sample_index_t                            index_q;
+  rec_flags_t                               flags_q;
+  acq_bin_peak_t                            best_q;
+  logic          [         AcqBinWidth-1:0] best_bin_q;
+  logic          [       AcqNoiseWidth-1:0] noise_q;
+  logic          [         AcqBinWidth-1:0] first_bin_q;  // first bin of the record being filled
+  logic          [                     2:0] entry_q;
+  logic          [         AcqBinWidth-1:0] bins_q;
+  logic                                     offer_q;
 
-  // ==========================================================================
-  // SECOND PEAK
-  // ==========================================================================
-  // Two stages: distance to the best phase, then the comparison.
-  logic                                   scan_valid_q;
-  logic          [       AcqBinWidth-1:0] scan_bin_q;
-  acq_bin_peak_t                          scan_peak_q;
-  logic          [     DistanceWidth-1:0] distance_q;
-  logic          [     DistanceWidth-1:0] wrapped;
-  logic          [     DistanceWidth-1:0] distance;
-  logic signed   [     DistanceWidth-1:0] difference;
-  logic                                   far;
-  logic                                   second_valid_q;
-  acq_bin_peak_t                          second_q;
-  logic          [       AcqBinWidth-1:0] second_bin_q;
-  logic          [     DistanceWidth-1:0] points;
-
-  assign points = DistanceWidth'(32'd1 << job_q.log2_points);
-  assign difference = $signed({1'b0, read_peak_i.phase}) - $signed({1'b0, best_q.phase});
-  assign distance = difference[DistanceWidth-1] ? DistanceWidth'(-difference) : DistanceWidth'(difference);
-  assign wrapped = points - distance_q;
-  assign far = job_q.half ? (distance_q > 2) : (distance_q > 2 && wrapped > 2);
+  logic                                     second_valid_q;
+  acq_bin_peak_t                            second_q;
 
   // ==========================================================================
   // DETECTION
   // ==========================================================================
   // best * bins * 2^(log2 L + 8) > threshold * noise, with both products made one bit per cycle.
-  logic [          RightWidth-1:0] right_q;
-  logic [           LeftWidth-1:0] left_q;
-  logic [$clog2(MultiplyBits)-1:0] bit_q;
-  logic                            multiply_q;
-  logic                            detected_q;
-  logic [   AcqThresholdWidth-1:0] bins_wide;
-  logic [          AcqLog2Width:0] left_shift;
+  logic          [          RightWidth-1:0] right_q;
+  logic          [           LeftWidth-1:0] left_q;
+  logic          [$clog2(MultiplyBits)-1:0] bit_q;
+  logic                                     multiply_q;
+  logic                                     detected_q;
+  logic          [   AcqThresholdWidth-1:0] bins_wide;
+  logic          [          AcqLog2Width:0] left_shift;
 
   assign bins_wide = AcqThresholdWidth'(job_q.bin_count);
   assign left_shift = (AcqLog2Width + 1)'(job_q.log2_points) - (AcqLog2Width + 1)'(job_q.half) + 5'd8;
@@ -127,14 +105,12 @@ module nen_acq_record
   // ==========================================================================
   // CONTROL
   // ==========================================================================
-  logic scan_read;
   logic fill_read;
   logic taken;
 
   assign taken = offer_q && rec_ready_i;
-  assign scan_read = (state_q == RecordScan) && (bin_q != bins_q);
   assign fill_read = (state_q == RecordFill);
-  assign read_bin_o = (state_q == RecordFill) ? first_bin_q + AcqBinWidth'(entry_q) : bin_q;
+  assign read_bin_o = (state_q == RecordFill) ? first_bin_q + AcqBinWidth'(entry_q) : best_bin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,31 +124,13 @@ module nen_acq_record
       best_q <= '0;
       best_bin_q <= '0;
       noise_q <= '0;
-      bin_q <= '0;
       first_bin_q <= '0;
       entry_q <= '0;
       bins_q <= '0;
       offer_q <= 1'b0;
-      scan_valid_q <= 1'b0;
-      scan_bin_q <= '0;
-      scan_peak_q <= '0;
-      distance_q <= '0;
       second_valid_q <= 1'b0;
       second_q <= '0;
-      second_bin_q <= '0;
     end else begin
-      scan_valid_q <= scan_read;
-      scan_bin_q   <= bin_q;
-      scan_peak_q  <= read_peak_i;
-      distance_q   <= distance;
-
-      // lowest bin wins a tie
-      if (scan_valid_q && far && (!second_valid_q || scan_peak_q.peak > second_q.peak)) begin
-        second_valid_q <= 1'b1;
-        second_q <= scan_peak_q;
-        second_bin_q <= scan_bin_q;
-      end
-
       unique case (state_q)
         RecordIdle: begin
           if (start_i) begin
@@ -182,18 +140,16 @@ module nen_acq_record
             points_q <= points_i;
             index_q <= index_i;
             flags_q <= flags_i;
-            bin_q <= '0;
             first_bin_q <= '0;
             entry_q <= '0;
             second_valid_q <= 1'b0;
             second_q <= '0;
-            second_bin_q <= '0;
             if (status_i == AcqDone) begin
               best_q <= best_i;
               best_bin_q <= best_bin_i;
               noise_q <= noise_i;
               bins_q <= job_i.bin_count;
-              state_q <= RecordScan;
+              state_q <= RecordTest;
             end else begin
               best_q <= '0;
               best_bin_q <= '0;
@@ -204,11 +160,11 @@ module nen_acq_record
           end
         end
 
-        RecordScan: begin
-          if (scan_read) begin
-            bin_q <= bin_q + 1'b1;
-          end else if (!scan_valid_q && !multiply_q) begin
-            // the comparison stage is empty and the products are done
+        // the table entry of the best bin is read while the products are made
+        RecordTest: begin
+          second_valid_q <= read_entry_i.second_valid;
+          second_q <= read_entry_i.second;
+          if (!multiply_q) begin
             state_q <= RecordFill;
           end
         end
@@ -260,7 +216,11 @@ module nen_acq_record
     end else if (fill_read) begin
       if (32'(first_bin_q) + 32'(entry_q) < 32'(bins_q)) begin
         entries_q[entry_q] <= {
-          1'b1, 5'b0, first_bin_q + AcqBinWidth'(entry_q), read_peak_i.phase, read_peak_i.peak
+          1'b1,
+          5'b0,
+          first_bin_q + AcqBinWidth'(entry_q),
+          read_entry_i.top.phase,
+          read_entry_i.top.peak
         };
       end else begin
         entries_q[entry_q] <= '0;
@@ -301,7 +261,7 @@ module nen_acq_record
       rec_o[1][57:51] = best_bin_q;
       rec_o[1][101:64] = second_q.peak;
       rec_o[1][114:102] = second_q.phase;
-      rec_o[1][121:115] = second_bin_q;
+      rec_o[1][121:115] = best_bin_q;
       rec_o[2][63:0] = noise_q;
       rec_o[2][95:64] = cycles_q;
       rec_o[2][127:96] = 32'(points_q);
@@ -338,9 +298,13 @@ module nen_acq_record
   StartIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == RecordIdle);
 
-  BestIsPeak :
+  BestBinEntry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      scan_valid_q |-> scan_peak_q.peak <= best_q.peak);
+      state_q == RecordTest |-> read_entry_i.top == best_q);
+
+  SecondBelowBest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RecordTest && read_entry_i.second_valid |-> read_entry_i.second.peak <= best_q.peak);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -6,27 +6,27 @@ module nen_acq_search
     parameter type code_req_t = nen_pkg::code_ram_req_t,
     parameter type code_rsp_t = nen_pkg::code_ram_rsp_t
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     start_i,
-    input  acq_job_t                                 job_i,
-    input  logic          [  AcqPointCountWidth-1:0] points_i,          // T
-    output logic                                     done_o,            // strobe, every bin is in
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      start_i,
+    input  acq_job_t                                  job_i,
+    input  logic           [  AcqPointCountWidth-1:0] points_i,          // T
+    output logic                                      done_o,            // strobe, every bin is in
     // capture writes to the snapshot
-    input  logic                                     snap_we_i,
-    input  logic          [$clog2(AcqSnapWords)-1:0] snap_addr_i,
-    input  logic          [    AcqSnapWordWidth-1:0] snap_wdata_i,
+    input  logic                                      snap_we_i,
+    input  logic           [$clog2(AcqSnapWords)-1:0] snap_addr_i,
+    input  logic           [    AcqSnapWordWidth-1:0] snap_wdata_i,
     // code RAM port
-    output logic                                     code_req_valid_o,
-    input  logic                                     code_req_ready_i,
-    output code_req_t                                code_req_o,
-    input  code_rsp_t                                code_rsp_i,
+    output logic                                      code_req_valid_o,
+    input  logic                                      code_req_ready_i,
+    output code_req_t                                 code_req_o,
+    input  code_rsp_t                                 code_rsp_i,
     // results
-    output acq_bin_peak_t                            best_o,
-    output logic          [         AcqBinWidth-1:0] best_bin_o,
-    output logic          [       AcqNoiseWidth-1:0] noise_o,
-    input  logic          [         AcqBinWidth-1:0] read_bin_i,
-    output acq_bin_peak_t                            read_peak_o
+    output acq_bin_peak_t                             best_o,
+    output logic           [         AcqBinWidth-1:0] best_bin_o,
+    output logic           [       AcqNoiseWidth-1:0] noise_o,
+    input  logic           [         AcqBinWidth-1:0] read_bin_i,
+    output acq_bin_entry_t                            read_entry_o
 );
 
   typedef enum logic [2:0] {
@@ -267,7 +267,7 @@ module nen_acq_search
       .best_bin_o   (best_bin_o),
       .noise_o      (noise_o),
       .read_bin_i   (read_bin_i),
-      .read_peak_o  (read_peak_o)
+      .read_entry_o (read_entry_o)
   );
 
   // ==========================================================================

@@ -11,6 +11,9 @@ BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "tests", "acq_model
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import acq_float  # noqa: E402
 
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "acq_search"))
+import acq_ref  # noqa: E402
+
 MAX_BINS = 64
 CA_OCTAL_HEAD = {1: 0o1440, 2: 0o1620, 3: 0o1710, 4: 0o1744, 17: 0o1156, 32: 0o1712}
 
@@ -36,7 +39,9 @@ class Result(ct.Structure):
                 ("best", ct.c_uint64), ("second", ct.c_uint64), ("best_phase", ct.c_uint),
                 ("best_bin", ct.c_uint), ("second_phase", ct.c_uint), ("second_bin", ct.c_uint),
                 ("second_valid", ct.c_uint), ("detected", ct.c_uint), ("fft_wraps", ct.c_long),
-                ("coherent_wraps", ct.c_long), ("power_wraps", ct.c_long)]
+                ("coherent_wraps", ct.c_long), ("power_wraps", ct.c_long),
+                ("bin_second", ct.c_uint64 * MAX_BINS), ("bin_second_phase", ct.c_uint * MAX_BINS),
+                ("bin_second_valid", ct.c_uint * MAX_BINS)]
 
 
 def build():
@@ -278,39 +283,147 @@ def c_decide(lib, job, table):
     return r
 
 
-def check_decision(lib, check):
+def ranked_list_second(row, n_points, half, depth=6):
+    """The in-bin second as the rule finds it while the bin streams: the top-ranked lags kept in a sorted list of
+    six, then the first entry after the top one more than two lags from it."""
+    kept = []
+    for lag, value in enumerate(row):
+        kept.append((-int(value), lag))
+        kept.sort()
+        del kept[depth:]
+    peak_lag = kept[0][1]
+    for value, lag in kept[1:]:
+        if acq_float.lag_distance(lag, peak_lag, n_points, half) > 2:
+            return -value, lag
+    return None
+
+
+def brute_second(row, peak_lag, n_points, half):
+    far = [(-int(v), lag) for lag, v in enumerate(row) if acq_float.lag_distance(lag, peak_lag, n_points, half) > 2]
+    return (-min(far)[0], min(far)[1]) if far else None
+
+
+def check_second(check, r, what, value, phase, bin_index):
+    got = (r.second_valid, r.second, r.second_phase, r.second_bin)
+    check(got == (1, value, phase, bin_index), f"{what}: second {got}, expected {(1, value, phase, bin_index)}")
+
+
+def check_decision(lib, check, rng):
     n = 1024
     job = make_job(log2_points=10, bins=4, threshold=256 * 5)
+
+    # the second peak is the best bin's own, even with a larger peak in another bin
     table = np.full((4, n), 10, dtype=np.uint64)
     table[1, 100] = table[3, 100] = 900      # tie in value: lowest bin wins, same phase
-    table[2, 102] = 800                       # two lags away: not a second peak
-    table[0, 1023] = 700                      # circular distance 101
+    table[1, 500] = 650
+    table[3, 700] = 899
+    table[0, 1023] = 880
     r = c_decide(lib, job, table)
     check((r.best, r.best_bin, r.best_phase) == (900, 1, 100), "best: lowest bin on a tie")
-    check(r.second_valid == 1 and (r.second, r.second_bin, r.second_phase) == (700, 0, 1023), "second peak")
+    check_second(check, r, "second in the best bin", 650, 500, 1)
     check(r.noise == int(table.sum()), "noise sum")
+    check([r.bin_second_phase[b] for b in range(4)] == [2, 500, 3, 700] and
+          [r.bin_second[b] for b in range(4)] == [10, 650, 10, 899], "in-bin second of every bin")
 
-    table[0, 1023] = 10
-    table[0, 97] = 700                        # three lags away counts
+    # two lags away is excluded, three lags away counts, and the lower of two equal lags wins
+    table[1, 102] = 850
+    table[1, 98] = 840
+    table[1, 103] = table[1, 97] = 700
+    table[1, 500] = 10
     r = c_decide(lib, job, table)
-    check(r.second_valid == 1 and (r.second_bin, r.second_phase) == (0, 97), "second peak three lags away")
-
-    table[0, 97] = 10
-    table[0, 98] = 700                        # every other bin within two lags
+    check_second(check, r, "neighbourhood edges", 700, 97, 1)
+    table[1, 97] = 10
     r = c_decide(lib, job, table)
-    check(r.second_valid == 0 and r.second == 0 and r.second_bin == 0, "no second peak")
+    check_second(check, r, "three lags above", 700, 103, 1)
 
+    # across the wrap in full mode, from both ends
     wrap = np.full((2, n), 1, dtype=np.uint64)
-    wrap[0, 1] = 50
-    wrap[1, 1022] = 40                        # circular distance 3 in full mode
+    wrap[0, 1] = 900
+    wrap[0, 1023] = 800
+    wrap[0, 1022] = 700
+    wrap[1, 1] = 300
     r = c_decide(lib, make_job(log2_points=10, bins=2), wrap)
-    check(r.second_valid == 1 and r.second_phase == 1022, "circular lag distance")
-    wrap[1, 1022] = 1
-    wrap[1, 1023] = 40                        # circular distance 2
+    check_second(check, r, "wrap from lag 1", 700, 1022, 0)
+    wrap[0] = 1
+    wrap[0, 1022] = 900
+    wrap[0, 0] = 800
+    wrap[0, 1] = 700
     r = c_decide(lib, make_job(log2_points=10, bins=2), wrap)
-    check(r.second_valid == 0, "circular distance two is not a second peak")
-    r = c_decide(lib, make_job(log2_points=11, bins=2, half=1), np.pad(wrap, ((0, 0), (0, n))))
-    check(r.second_valid == 1, "half mode distance is not circular")
+    check_second(check, r, "wrap from lag 1022", 700, 1, 0)
+
+    # half mode: no wrap, and lags from N / 2 on are not searched
+    half = np.full((2, 2 * n), 1, dtype=np.uint64)
+    half[1, 1] = 900
+    half[1, 1023] = 800                       # two lags from lag 1 only if the distance wrapped on 1,024
+    half[1, 4] = 700
+    half[1, 2047] = half[1, 1500] = 10**6     # outside the valid lags
+    r = c_decide(lib, make_job(log2_points=11, bins=2, half=1), half)
+    check((r.best, r.best_bin, r.best_phase) == (900, 1, 1), "half mode best")
+    check_second(check, r, "half mode without wrap", 800, 1023, 1)
+
+    # ties: the lower lag is the peak and the higher one the second; three equal candidates give the lowest
+    ties = np.full((1, n), 5, dtype=np.uint64)
+    ties[0, [40, 600]] = 77
+    r = c_decide(lib, make_job(log2_points=10, bins=1), ties)
+    check(r.best_phase == 40, "peak tie: lowest lag")
+    check_second(check, r, "second equal to the peak", 77, 600, 0)
+    ties[0, 600] = 5
+    ties[0, [900, 300, 301]] = 60
+    r = c_decide(lib, make_job(log2_points=10, bins=1), ties)
+    check_second(check, r, "tie among candidates", 60, 300, 0)
+    zero = np.zeros((1, n), dtype=np.uint64)
+    r = c_decide(lib, make_job(log2_points=10, bins=1), zero)
+    check(r.best_phase == 0, "all zero: peak lag 0")
+    check_second(check, r, "all zero: lag 3 ahead of lag 1,021", 0, 3, 0)
+
+    # all four neighbours above the answer
+    deep = np.full((1, n), 3, dtype=np.uint64)
+    deep[0, [1023, 0, 1, 2, 3, 1022]] = [500, 600, 900, 600, 500, 400]
+    r = c_decide(lib, make_job(log2_points=10, bins=1), deep)
+    check_second(check, r, "four neighbours above", 400, 1022, 0)
+
+    # No legal job leaves a bin without a second (at least 512 valid lags, five in the neighbourhood), so the
+    # invalid case is taken on tables of 4 and 8 points.
+    for log2n, is_half, valid in ((2, 0, 0), (2, 1, 0), (3, 1, 1), (3, 0, 1)):
+        small = np.arange(1, 2 * (1 << log2n) + 1, dtype=np.uint64).reshape(2, 1 << log2n)
+        small[1] = small[1][::-1]
+        r = c_decide(lib, make_job(log2_points=log2n, bins=2, half=is_half), small)
+        f = acq_float.decide(make_job(log2_points=log2n, bins=2, half=is_half),
+                             small[:, :(1 << log2n) // (2 if is_half else 1)].astype(np.float64))
+        check(r.second_valid == valid and int(f["second_valid"]) == valid and r.second_bin == r.best_bin,
+              f"{1 << log2n} points, half {is_half}: second valid {r.second_valid}, expected {valid}")
+        if not valid:
+            check(r.second == 0 and r.second_phase == 0, "fields of an invalid second are 0")
+
+    # random tables with many ties against the ranked list of the rule, the float search and the integer reference
+    mismatches = 0
+    for k in range(300):
+        log2n = int(rng.choice([3, 4, 5, 10]))
+        is_half = int(rng.integers(0, 2))
+        bins = int(rng.integers(1, 5))
+        points = 1 << log2n
+        lags = points // 2 if is_half else points
+        t = rng.integers(0, int(rng.choice([3, 20, 1000])), (bins, points)).astype(np.uint64)
+        if k % 3 == 0:
+            b, peak = int(rng.integers(0, bins)), int(rng.integers(0, lags))
+            for dp in (-2, -1, 0, 1, 2):
+                t[b, (peak + dp) % lags] = 5000 - abs(dp)
+        j = make_job(log2_points=log2n, bins=bins, half=is_half)
+        r = c_decide(lib, j, t)
+        f = acq_float.decide(j, t[:, :lags].astype(np.float64))
+        for b in range(bins):
+            row = t[b, :lags]
+            want = ranked_list_second(row, points, is_half)
+            ref = acq_ref.in_bin_second(row, int(r.phase[b]), points, is_half)
+            got = (int(r.bin_second[b]), int(r.bin_second_phase[b])) if r.bin_second_valid[b] else None
+            if not (want == got == brute_second(row, int(r.phase[b]), points, is_half) ==
+                    (None if ref is None else (ref[0], ref[1]))):
+                mismatches += 1
+                print(f"table {k} bin {b}: model {got}, ranked list {want}, reference {ref}")
+        f_second = (f["second_valid"], f["second_bin"], f["second_phase"])
+        check(f_second == (bool(r.second_valid), r.second_bin, r.second_phase) and f["best_bin"] == r.best_bin,
+              f"table {k}: float second {f_second}, model {(r.second_valid, r.second_bin, r.second_phase)}")
+    check(mismatches == 0, f"{mismatches} bins of random tables with a different in-bin second")
 
     # exact threshold: best * bins * L * 256 against threshold * noise, equal at 40,960
     flat = np.zeros((1, n), dtype=np.uint64)
@@ -324,8 +437,9 @@ def check_decision(lib, check):
         j = make_job(log2_points=10, bins=t.shape[0], threshold=300)
         r = c_decide(lib, j, t)
         f = acq_float.decide(j, t.astype(np.float64))
-        check((r.best_bin, r.best_phase, r.second_valid, r.detected) ==
-              (f["best_bin"], f["best_phase"], int(f["second_valid"]), int(f["detected"])), "float decision rule")
+        check((r.best_bin, r.best_phase, r.second_valid, r.second_phase, r.detected) ==
+              (f["best_bin"], f["best_phase"], int(f["second_valid"]), f["second_phase"], int(f["detected"])),
+              "float decision rule")
 
 
 def c_search(lib, job, points, ram=None):
@@ -418,7 +532,7 @@ def main():
     check_rotation(lib, check)
     check_capture(lib, check, rng)
     check_replica(lib, check, rng)
-    check_decision(lib, check)
+    check_decision(lib, check, rng)
     check_legal(lib, check)
     check_search(lib, gen, check)
     print(f"checks {check.checks}, failures {check.failures}")

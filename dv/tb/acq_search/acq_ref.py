@@ -204,6 +204,7 @@ def search(pi, pq, job, period):
     t = np.arange(t_total, dtype=np.int64)
     lags = n // 2 if half else n
     peaks = []
+    seconds = []
     noise = 0
     for b in range(bins):
         f = (job["doppler_start"] + b * job["doppler_step"]) & MASK32
@@ -219,6 +220,7 @@ def search(pi, pq, job, period):
         valid = a[:lags]
         phase = int(np.argmax(valid))
         peaks.append((int(valid[phase]), phase))
+        seconds.append(in_bin_second(valid, phase, n, half))
         noise += int(valid.sum())
 
     best_bin = 0
@@ -226,12 +228,6 @@ def search(pi, pq, job, period):
         if peaks[b][0] > peaks[best_bin][0]:
             best_bin = b
     best, best_phase = peaks[best_bin]
-    second = None
-    for b in range(bins):
-        dp = abs(peaks[b][1] - best_phase)
-        d = dp if half else min(dp, n - dp)
-        if d > 2 and (second is None or peaks[b][0] > peaks[second][0]):
-            second = b
     log2_lags = job["log2"] - (1 if half else 0)
     detected = best * bins * (1 << (log2_lags + 8)) > job["threshold"] * noise
     return {
@@ -239,10 +235,22 @@ def search(pi, pq, job, period):
         "best": best,
         "best_phase": best_phase,
         "best_bin": best_bin,
-        "second": second,
+        "seconds": seconds,
+        "second": seconds[best_bin],
         "noise": noise,
         "detected": detected,
     }
+
+
+def in_bin_second(values, phase, n, half):
+    """(value, lag) of the top-ranked lag more than two lags from phase, by value then lowest lag, or None."""
+    second = None
+    for lag, value in enumerate(values.tolist()):
+        dp = abs(lag - phase)
+        d = dp if half else min(dp, n - dp)
+        if d > 2 and (second is None or value > second[0]):
+            second = (int(value), lag)
+    return second
 
 
 # RECORDS
@@ -276,9 +284,10 @@ def records(job, status, flags, index, captured, points, result=None):
     if status == 0:
         specific |= (int(result["detected"]) << 3) | (int(result["second"] is not None) << 4)
         beat1 = result["best"] | (result["best_phase"] << 38) | (result["best_bin"] << 51)
+        beat1 |= result["best_bin"] << 115
         if result["second"] is not None:
-            s = result["second"]
-            beat1 |= (result["peaks"][s][0] << 64) | (result["peaks"][s][1] << 102) | (s << 115)
+            value, lag = result["second"]
+            beat1 |= (value << 64) | (lag << 102)
         beat2 = result["noise"]
     beat2 |= points << 96
     beat3 = ((job["doppler_start"] & MASK32) | ((job["doppler_step"] & MASK32) << 32) | (bins << 64) |

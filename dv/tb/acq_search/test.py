@@ -27,6 +27,24 @@ POINT_RATE = 2.048e6
 MEMORY_BASE = 100
 FULL_BLOCK = 130
 FULL_POINTS = 32768
+SECOND_BLOCK = 201  # first block of the second-peak patterns, four blocks per capture
+
+# Second-peak jobs on 1,024 points at about one chip per point: (name, half, reuse of the previous snapshot,
+# (lag, amplitude, every) copies of the replica, period of the points, best lag, second lag). A copy on every second
+# point only correlates at half the amplitude.
+SECOND_CASES = [
+    ("far", 0, False, [(600, 3, 1), (200, 2, 1)], 1024, 600, 200),
+    ("edges", 0, False, [(100, 3, 1), (102, 2, 1), (97, 1, 1)], 1024, 100, 97),
+    ("wrap from lag 1", 0, False, [(1, 3, 1), (1023, 2, 1), (1022, 1, 1)], 1024, 1, 1022),
+    ("same snapshot in half mode", 1, True, [], 1024, 1, None),
+    ("wrap from lag 1022", 0, False, [(1022, 3, 1), (0, 2, 1), (1, 1, 1)], 1024, 1022, 1),
+    ("half mode, no wrap", 1, False, [(1, 3, 1), (511, 2, 1), (4, 1, 1)], 1024, 1, 511),
+    ("four neighbours above", 0, False,
+     [(1, 2, 1), (1023, 1, 1), (0, 1, 1), (2, 1, 1), (3, 1, 1), (1022, 1, 2)], 1024, 1, 1022),
+    ("ties", 0, False, [(2, 3, 1)], 256, 2, 258),
+    ("zero snapshot", 0, False, [], 1024, 0, 3),
+    ("zero snapshot in half mode", 1, True, [], 1024, 0, 3),
+]
 
 
 def step32(cycles_per_unit):
@@ -52,6 +70,23 @@ def make_samples(rng):
     first = FULL_BLOCK * 512
     i[first:first + FULL_POINTS + 1] = full
     q[first:first + FULL_POINTS + 1] = full
+
+    # second-peak patterns, two equal ring samples per point on both rails
+    replica = acq_ref.replica(PERIOD, 0, 0xFFFF_FFFF, 1024, 0)
+    block = SECOND_BLOCK
+    for _, _, reuse, copies, period, _, _ in SECOND_CASES:
+        if reuse:
+            continue
+        x = np.zeros(period, dtype=np.int64)
+        for lag, amplitude, every in copies:
+            copy = amplitude * np.roll(replica[:period], lag)
+            if every == 2:
+                copy[1::2] = 0
+            x += copy
+        x = np.repeat(np.clip(np.tile(x, 1024 // period), -8, 7), 2)
+        i[block * 512:block * 512 + 2048] = x
+        q[block * 512:block * 512 + 2048] = x
+        block += 4
     return ((q & 0xF) << 4) | (i & 0xF)
 
 
@@ -134,7 +169,19 @@ def main():
     script += ["publish 0 126 200 700"]
     script += job_writes(jobs[10])
     script += job_writes(jobs[11])
-    script += ["records 24"]
+    script += ["records 24", "cycles 5000"]
+
+    second_jobs = []
+    block = SECOND_BLOCK
+    for k, (name, half, reuse, _, _, _, _) in enumerate(SECOND_CASES):
+        j = job(12 + k, capture=2 if reuse else 0, block=0 if reuse else block, mix_step=0, resample_step=1 << 31,
+                log2=10, half=half, code_step=0xFFFF_FFFF, doppler_start=0, doppler_step=0x0040_0000, bins=3)
+        if not reuse:
+            script += [f"publish_now 0 {block} {block + 3}"]
+            block += 4
+        script += job_writes(j)
+        script += [f"records {24 + 2 * (k + 1)}"]
+        second_jobs.append(j)
     (BUILD / "script.txt").write_text("\n".join(script) + "\n")
 
     # EXPECTED RECORDS
@@ -167,6 +214,27 @@ def main():
                                                       FULL_POINTS if t == 10 else 0, result)]
         print(f"job {t}: best {result['best']} ({result['best'] / 2**37:.3f} of 2^37) at lag "
               f"{result['best_phase']}, detected {int(result['detected'])}")
+
+    # The reference must put the peaks where each case was built to, or the case does not test what it names.
+    design_failures = 0
+    snapshot_block = None
+    for (name, half, reuse, _, _, want_best, want_second), j in zip(SECOND_CASES, second_jobs):
+        if not reuse:
+            snapshot_block = j["block"]
+            si, sq, _ = acq_ref.capture(samples[snapshot_block * 512:], 0, 1 << 31, 3, 1024)
+        result = acq_ref.search(si, sq, j, PERIOD)
+        expected += [(j["tag"], r) for r in acq_ref.records(j, 0, flags_ok, snapshot_block * 512, int(not reuse),
+                                                             0 if reuse else 1024, result)]
+        second = result["second"]
+        print(f"job {j['tag']} ({name}): best lag {result['best_phase']} bin {result['best_bin']}, second "
+              f"{second}")
+        if (result["best_bin"] != 0 or result["best_phase"] != want_best or second is None or
+                (want_second is not None and second[1] != want_second)):
+            print(f"FAIL: job {j['tag']} ({name}) built for best lag {want_best} and second lag {want_second}")
+            design_failures += 1
+
+    if design_failures:
+        return 1
 
     # BUILD AND RUN
     build_jobs = os.environ.get("BUILD_JOBS", "2")
@@ -221,8 +289,8 @@ def main():
             failures += 1
     if failures:
         return 1
-    print(f"acq_search: {len(got)} records of 11 jobs match the reference; target case {search_cycles[1]} "
-          f"search cycles (limit {TARGET_CYCLES})")
+    print(f"acq_search: {len(got)} records of {11 + len(SECOND_CASES)} jobs match the reference; target case "
+          f"{search_cycles[1]} search cycles (limit {TARGET_CYCLES})")
     print("PASS")
     return 0
 

@@ -251,6 +251,156 @@
   endtask
 
   // ==========================================================================
+  // SECOND PEAK IN THE BEST BIN
+  // ==========================================================================
+
+  typedef struct {
+    int lag;
+    int amplitude;
+    int every;  // 1 on every point, 2 on even points only (half the correlation)
+  } code_copy_t;
+
+  // Points repeating every period points, each the sum of copies of the replica delayed by their lags, on both
+  // rails. At about one chip per point a copy delayed by L correlates at lag L alone.
+  task automatic load_copies(acq_job_t j, code_copy_t copies[$], int period);
+    acq_job_t full = j;
+    int       replica[8192];
+    full.half = 0;
+    model_job(full);
+    void'(nen_acq_dpi_replica_value(0));
+    for (int p = 0; p < period; p++) replica[p] = nen_acq_dpi_replica_value(p);
+    for (int p = 0; p < period; p++) begin
+      int x = 0;
+      foreach (copies[k]) begin
+        if (copies[k].every == 2 && p % 2 != 0) continue;
+        x += copies[k].amplitude * replica[((p-copies[k].lag)%period+period)%period];
+      end
+      if (x > 7) x = 7;
+      if (x < -8) x = -8;
+      pattern_value[p] = {x[3:0], x[3:0]};
+    end
+    pattern_points[0] = period;
+  endtask
+
+  function automatic int lag_distance(int a, int b, int points, bit half);
+    int d = a > b ? a - b : b - a;
+    if (!half && points - d < d) d = points - d;
+    return d;
+  endfunction
+
+  // One job on its own pattern, or a reuse of the last snapshot, then checks that the model's second peak lies
+  // where the case was built to put it, so that the bit-exact record comparison covers what the case names.
+  task automatic second_peak_job(string name, acq_job_t j, code_copy_t copies[$], int period, int want_best,
+                                 int want_second, int above_second);
+    longint base_block;
+    int     points = 1 << j.log2_points;
+    int     lags = j.half != 0 ? points / 2 : points;
+    int     best_bin;
+    int     best_phase;
+    int     second_phase;
+    longint second;
+    int     above = 0;
+    if (j.capture == 0) begin
+      load_copies(j, copies, period);
+      base_block = longint'(1200 + 8 * j.tag);
+      pattern_base[0] = (base_block + 1) * 512;
+      start_band(0, SourcePattern, "", base_block, 600);
+      wait_published(0, base_block);
+      j.block = base_block + 1;
+    end
+    push_job(j);
+    finish_jobs();
+    best_bin = int'(nen_acq_dpi_result(ResultBestBin));
+    best_phase = int'(nen_acq_dpi_result(ResultBestPhase));
+    second_phase = int'(nen_acq_dpi_result(ResultSecondPhase));
+    second = nen_acq_dpi_result(ResultSecond);
+    for (int n = 0; n < lags; n++) begin
+      if (n != best_phase && lag_distance(n, best_phase, points, j.half[0]) <= 2 &&
+          nen_acq_dpi_table(best_bin, n) > second)
+        above++;
+    end
+    $display("  %s: best lag %0d bin %0d, second %0d at lag %0d, %0d neighbours above it", name, best_phase,
+             best_bin, second, second_phase, above);
+    check(nen_acq_dpi_result(ResultSecondValid) == 1 && nen_acq_dpi_result(ResultSecondBin) == longint'(best_bin),
+          $sformatf("model (%s): second peak not valid in the best bin", name));
+    check(lag_distance(second_phase, best_phase, points, j.half[0]) > 2,
+          $sformatf("model (%s): second peak inside the neighbourhood", name));
+    if (want_best >= 0)
+      check(best_phase == want_best, $sformatf("model (%s): best lag %0d, built for %0d", name, best_phase,
+                                                want_best));
+    if (want_second >= 0)
+      check(second_phase == want_second, $sformatf("model (%s): second lag %0d, built for %0d", name,
+                                                    second_phase, want_second));
+    if (above_second >= 0)
+      check(above == above_second, $sformatf("model (%s): %0d neighbours rank above the second, built for %0d",
+                                             name, above, above_second));
+  endtask
+
+  // Ten jobs of 1,024 points at about one chip per point on three bins one cycle per block apart, so the signal
+  // correlates in bin 0 only. The lags are those of the model's circular correlation.
+  task automatic case_second_peak();
+    acq_job_t   j;
+    acq_job_t   base;
+    code_copy_t none[$];
+    $display("case: second peak in the best bin");
+    base = ca_job(0, 3, 10);
+    base.capture = 0;
+    base.code_step = 32'hFFFF_FFFF;
+    base.resample_step = 32'h8000_0000;
+    base.requant_shift = 3;
+    base.doppler_step = 32'h0040_0000;
+    base.bin_count = 3;
+
+    // far from the peak, in the best bin while other bins hold their own peaks
+    j = base;
+    j.tag = 90;
+    second_peak_job("far", j, '{'{600, 3, 1}, '{200, 2, 1}}, 1024, 600, 200, -1);
+
+    // a larger value two lags away is excluded, three lags away counts
+    j.tag = 91;
+    second_peak_job("edges", j, '{'{100, 3, 1}, '{102, 2, 1}, '{97, 1, 1}}, 1024, 100, 97, 1);
+
+    // across the wrap in full mode from both ends
+    j.tag = 92;
+    second_peak_job("wrap from lag 1", j, '{'{1, 3, 1}, '{1023, 2, 1}, '{1022, 1, 1}}, 1024, 1, 1022, 1);
+    j.tag = 93;
+    j.capture = 2;
+    j.half = 1;
+    second_peak_job("same snapshot in half mode", j, none, 1024, 1, -1, -1);
+    j = base;
+    j.tag = 94;
+    second_peak_job("wrap from lag 1022", j, '{'{1022, 3, 1}, '{0, 2, 1}, '{1, 1, 1}}, 1024, 1022, 1, 1);
+
+    // half mode: lag 511 is two lags from lag 1 only if the distance wrapped on the valid lags
+    j.tag = 95;
+    j.half = 1;
+    second_peak_job("half mode, no wrap", j, '{'{1, 3, 1}, '{511, 2, 1}, '{4, 1, 1}}, 1024, 1, 511, 0);
+
+    // all four neighbours rank above the answer, which crosses the wrap
+    j = base;
+    j.tag = 96;
+    second_peak_job("four neighbours above", j,
+                    '{'{1, 2, 1}, '{1023, 1, 1}, '{0, 1, 1}, '{2, 1, 1}, '{3, 1, 1}, '{1022, 1, 2}}, 1024, 1,
+                    1022, 4);
+
+    // ties: points repeating every 256, so lags 2, 258, 514 and 770 hold one value; the lowest lags win
+    j.tag = 97;
+    second_peak_job("ties", j, '{'{2, 3, 1}}, 256, 2, 258, -1);
+    check(nen_acq_dpi_table(0, 258) == nen_acq_dpi_result(ResultBest) &&
+          nen_acq_dpi_table(0, 514) == nen_acq_dpi_table(0, 258) &&
+          nen_acq_dpi_table(0, 770) == nen_acq_dpi_table(0, 258),
+          "model (ties): the four copies differ");
+
+    // every lag ties at zero: best lag 0, second lag 3 ahead of lag 1,021
+    j.tag = 98;
+    second_peak_job("zero snapshot", j, none, 1024, 0, 3, -1);
+    j.tag = 99;
+    j.capture = 2;
+    j.half = 1;
+    second_peak_job("zero snapshot in half mode", j, none, 1024, 0, 3, -1);
+  endtask
+
+  // ==========================================================================
   // WINDOWED L5-LENGTH MEMORY CODE
   // ==========================================================================
 

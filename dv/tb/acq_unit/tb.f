@@ -1,6 +1,7 @@
 --top-module tb_acq_unit
 +incdir+dv/tb/acq_unit
 -f rtl/nen_acq.f
+-f dv/cover/cover.f
 dv/gen/nen_gen.c
 dv/gen/nen_gen_dpi.c
 dv/gen/nen_gen_dpi.sv

@@ -672,6 +672,7 @@ module tb_acq_unit;
       if (only == "" || only == "sizes") case_fft_sizes();
       if (only == "" || only == "target") case_target();
       if (only == "" || only == "full_scale") case_full_scale();
+      if (only == "" || only == "second_peak") case_second_peak();
       if (only == "" || only == "windowed") case_windowed_l5();
       if (only == "" || only == "late") case_late();
       if (only == "" || only == "band_reset") case_band_reset();
