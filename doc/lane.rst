@@ -394,8 +394,9 @@ Commits
 
 The lane holds one commit at a time. A commit waits while its context has a pass in flight (from the dispatch
 handshake to ``done_o``), and a start commit also waits for the writeback to be free. No dispatch is accepted while a
-commit waits for these, so the commit cannot be starved. A start commit also waits behind the epochs at the epoch
-port (see restarts and time losses below), and dispatches are accepted during that wait. A commit for a channel of
+commit waits for these, so the commit cannot be starved. A start commit also waits for an epoch that the lane is
+taking or has not yet accounted, and after a time loss for the epochs of the old time line (see restarts and time
+losses below). Dispatches are accepted during that wait. A commit for a channel of
 another lane is taken and ignored. Every commit raises the channel's generation and ends a wait for a loop update.
 A time loss or an overrun stops a context without raising its generation, since a stopped context takes no update
 anyway.
@@ -456,11 +457,19 @@ the epoch sample. An absent entry carries the channel, kind, epoch number and ep
 Restarts and time losses
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A start commit is granted only in a cycle in which no epoch is presented on ``epoch_i`` and no taken epoch is
-waiting to be accounted. An epoch that reaches the port before a start is granted is therefore accounted against the
-context as it stood before the start, and the new track never has to cover the sample of an epoch that was offered
-to the old one. While a start waits for an epoch the lane goes on taking dispatches, because the open epoch that
-keeps the port busy may need passes to close.
+A start commit is not granted in a cycle in which the lane takes an epoch (``epoch_valid_i`` with ``epoch_ready_o``)
+or holds a taken epoch that is not yet accounted. An epoch taken before the start is therefore accounted against
+the context as it stood before the start. An epoch that waits at the port behind an open epoch does not hold a start,
+because the open epoch may wait for samples that never come. The lane accounts it against the new track when it takes
+it, so the entry is a latch of the new track, or ``LatchNotStarted`` or ``LatchStopped`` when the track starts after
+its sample or has already run past it.
+
+After a time loss the rule is stricter. From the cycle after the loss, a start is not granted while an epoch is
+presented on ``epoch_i`` or taken and not yet accounted, until the first cycle in which neither holds. Every epoch
+that the lane holds at the loss, or that reaches the port by the cycle after it and the epochs queued behind it
+without a gap, is therefore accounted with the old time line, and the new track never has to cover its sample.
+While a start waits the lane goes on taking dispatches, because the open epoch that keeps the port busy may need
+passes to close.
 
 A time loss is served for every context of the lane, one arbiter grant each, before any commit is granted. A start
 granted before the loss is served for its context, including one granted in the cycle of the loss, ends the old
@@ -474,8 +483,8 @@ line absent, whenever the restart commits arrive:
   on, and ``LatchStopped`` for a later one.
 * A context that was not enabled gives ``LatchDisabled``, or ``LatchStopped`` after an earlier loss or overrun.
 
-The lane then takes the next epoch, and a restarted context latches it from its new track. An epoch first presented
-later than the cycle after the loss is taken as one of the new time line.
+The lane then takes the next epoch, and a restarted context latches it from its new track. An epoch that reaches the
+port after the wait has ended is taken as one of the new time line.
 
 The lane unit testbench checks this over 270 orders. Contexts 0 and 11 wait for held loop updates, the time loss
 stops both, and an epoch whose sample lies beyond the run reaches the port from three cycles before to one cycle
@@ -486,6 +495,54 @@ reference computes for the new track. When the lane granted a start regardless o
 kept the old epoch open on the new track and never took the next one (every order behind an open epoch with the
 restart 0 to 14 cycles after the loss), and in four orders with the lane idle the start was granted in the cycle in
 which the epoch reached the port.
+
+Start hold bound
+~~~~~~~~~~~~~~~~
+
+With C contexts per lane and S shadow slots per channel (``contexts_per_lane`` and ``shadow_slots``), the wait of a
+start for epochs is bounded as follows.
+
+* Outside a time loss the start waits for one epoch transfer and its accounting grant, one cycle each. In the
+  arbiter the accounting ranks below loop updates, held-back update events, flush reads, the time loss, the
+  writeback close and the writeback words, and above loads, so no new pass is loaded meanwhile. Ahead of it can
+  come at most one update, one update event, one loss grant and S flush reads for each context, and for each of
+  three passes (the one in writeback, the running one and the loaded one) six words, the close, S flush reads and
+  the update and update event of its dump, plus the S flush reads of an earlier commit. The start therefore waits
+  at most 2 + C (3 + S) + 3 (9 + S) + S cycles, which is 97 for twelve contexts. ``StartHoldBounded`` in
+  ``nen_chctx`` asserts it.
+* After a time loss the start also waits for the old epochs. The loss is served first, with one grant and up to S
+  flush reads per context. The open epoch closes once its C absent entries, and at most one latch of the pass in
+  flight, have entered the latch FIFO, which they do as the epoch gatherer takes entries from the lane. The epoch at
+  the port is then taken and accounted as above. The gatherer takes one entry per cycle, round-robin among the six
+  lanes, and never refuses one, so it takes an entry of this lane at least every six cycles. With the latch FIFO full
+  the wait is at most 97 + C (1 + S) + 6 (C + 1) cycles, 211 for twelve contexts. Each further epoch queued at the
+  port without a gap adds 6 (C + 1) + 97 cycles. This bound rests on the gatherer and is not asserted in the lane.
+
+The state of the measurement ring in host memory does not enter the bound. The gatherer takes latch entries
+whatever the ring does. When the ring is full or halted, ``nen_epoch`` drops the whole record set of an epoch and
+counts it (``status_o.dropped``), and ``nen_dma`` drops and counts single records of a full ring. ``nen_dma`` holds
+a record port only while the running ring's staging area is full, which paces the set by the AXI master. The
+gatherer's buffer then stays busy and ``nen_epoch`` holds the next epoch back from every lane, so no epoch reaches
+the lane's port meanwhile.
+
+At the top level an epoch reaches a lane's port behind an open epoch only after an epoch commit has cut the open
+epoch short, because ``nen_top`` offers the next epoch only once the gatherer's other buffer is free, which takes the
+entries of every lane. That case could hold a start for good under the earlier rule, which waited for any epoch at
+the port. If epochs are committed before a band delivers samples and a lane of that band with started channels
+takes epoch n, a second epoch commit cuts epoch n, and the first epoch of the new schedule then waits at that lane's
+port for as long as the band sends no samples. Every start on the lane waited with it, and since the channel commit
+path takes one commit at a time, every later channel commit was refused. We found this by reading the top level. It
+has not been simulated there.
+
+The lane unit testbench drives both bounds. In the first case an epoch opens on three running contexts while the
+gatherer takes nothing, a second epoch waits at the port behind it, and context 0 is started. The start was granted
+15 cycles after the lane took it (limit 97) while the gatherer stayed stalled for 4,220 cycles. Once the gatherer
+ran again, the second epoch took the latch of the new track. In the second case the gatherer takes one entry of the
+lane in every six cycles, the time loss comes while the nine absent entries of the open epoch are still leaving,
+with an old epoch at the port, and the restart of context 0 arrives with the loss. The start was granted 43 cycles
+after the lane took it (limit 211), after the old epoch was taken, both old epochs gave absent entries only, and the
+next epoch took the latch of the new track. Each case ends with every dump and entry compared with the reference.
+With the earlier rule in a copy of the lane, ``StartHoldBounded`` fires in the first case.
 
 Context RAM
 -----------
@@ -565,7 +622,8 @@ order.
    * - epoch and load
      - The epoch is accounted first, so the load sees the context pending and gives the pass the epoch sample.
    * - epoch at the port and start commit
-     - The epoch is taken and accounted first. The start waits, and dispatches are accepted meanwhile.
+     - An epoch the lane can take is taken and accounted first, and the start waits, with dispatches accepted
+       meanwhile. An epoch held at the port by an open epoch does not hold the start, except after a time loss.
    * - time loss and start commit
      - The loss is served for every context first. A start granted before the loss, or in its cycle, is stopped by
        it and sends no ``CtxStart``.
@@ -784,9 +842,34 @@ the rules above, to a published block that advances by at most one per cycle, an
 of it. Block numbers are 12 bits wide in the proof, with the subtract split at bit 8, so the borrow between the two
 halves and the wrap of the block number are reached. A reset in mid-traffic is left to simulation.
 
-Every proof is bounded. An attempt to prove the ordering properties without a bound (abc pdr) did not converge in
-25 minutes. The times below were taken on a shared 8-core machine under heavy load, so the processor time is the
-better guide.
+The writer of the proof waits while a context that still needs blocks lags by 1,024 blocks or more, which keeps every
+cursor as far from the serial window as the 55-bit numbers do. For the same reason it also waits for a context with
+an offer in its lane's output register, and for the block of that offer, because a lane may hold an offer for as long
+as it likes. No bounded task comes near these distances.
+
+The ordering properties are proved without a bound, by k-induction over 8 cycles. The induction needs invariants that
+tie the scheduler's own context state to the reference state kept from its ports, in
+``dv/formal/nen_lane_sched_inv.sv``:
+
+* enable, wait flag and cursor are the same in both;
+* a context is in flight for the scheduler exactly when its pass is in flight for the reference or its offer waits in
+  the output register, never both, and its resume flag is clear while the offer waits;
+* a waiting context is enabled, with no pass in flight and no offer waiting;
+* a pass in flight of a stopped context is void, and a pass that is not void started at the cursor.
+
+The same file holds the invariants that an unbounded release proof would need: the stages of the published block
+differ by at most one, the lag level of a context in use matches its cursor two cycles after the cursor last changed,
+and cursors, passes and offers stay within the writer's distances. Each invariant is one expression, read by the
+proof and by Verilator as a concurrent assertion. The scheduler testbench does not instantiate the module yet.
+
+The release and wait tasks are bounded. For release, k-induction over 7 cycles with all the invariants above ran 40
+minutes without an answer and was stopped, and abc pdr, on an earlier set of the invariants, had proved 37 of the
+task's assertion outputs but not the rest when it was stopped after 45 minutes (frame 8). The wait bound counts
+passes of other contexts, and no invariant was found that bounds that count from the state alone, so k-induction
+cannot prove it as written. abc pdr had not finished after 45 minutes either (frame 12). An earlier abc pdr run on
+the ordering properties had not finished after 25 minutes.
+
+The times below were taken on a shared 8-core machine under heavy load, so the processor time is the better guide.
 
 .. list-table::
    :header-rows: 1
@@ -798,36 +881,41 @@ better guide.
      - Wall clock, processor time
    * - ``order``
      - no dispatch of a context with a pass in flight, every offer of a ready context at its cursor with the right
-       ``resume``, and the scheduler's own assertions
-     - btormc, 16 cycles
-     - pass
-     - 14 min 45 s, 4 min 30 s
+       ``resume``, the scheduler's own assertions, and the invariants it needs
+     - smtbmc with yices, k-induction over 8 cycles
+     - proved, no bound
+     - 20 s, 7 s
    * - ``release``
      - no release past a block that an enabled or in-flight context still needs (5 cycles after its start)
      - btormc, 12 cycles
      - pass
-     - 14 min 22 s, 4 min 10 s
+     - 6 min 53 s, 2 min 27 s
    * - ``wait``
      - at most 2 (C - 1) + 1 = 5 passes of other contexts ahead of the oldest ready context
      - btormc, 24 cycles
      - pass
-     - 16 min 20 s, 5 min 58 s
+     - 11 min 19 s, 4 min 51 s
    * - ``cover``
      - a second pass of one context, a resumed offer, a live release check, and a context passed over exactly 5
        times (step 20), so the bound is reached
      - smtbmc with yices, 24 cycles
      - all reached
-     - 6 min 16 s, 1 min 42 s
+     - 2 min 20 s, 50 s
 
-Sixteen cycles hold three complete rounds of offer, pass, ``done`` and the next offer of one context. The first
-release check falls at step 8, so the release task covers its first five checked cycles. The release task also
-passed at 16 cycles, in 18 minutes of processor time, which is too long to run on every change.
+The first release check falls at step 8, so the release task covers its first five checked cycles. The release task
+also passed at 16 cycles, in 18 minutes of processor time before the invariants were added, which is too long to run
+on every change.
 
-CI runs a slice of the same tasks (``make formal-ci``): order and release at 10 cycles, and the cover task at 13 cycles
-without the wait cover, in 38 s, 42 s and 6 s of processor time. The cover run reaches a resumed offer at step 11
-and a second pass at step 12, so the slice checks the first round of each context and the first two release checks,
-and the later rounds are left to the full depths. The wait task is left out of the slice, because its bound is first
-reached at step 20 and the full task takes 6 minutes of processor time.
+CI runs the same tasks (``make formal-ci``): order as it is, release at 10 cycles, wait at 22 cycles, and the cover
+task at 13 cycles without the wait cover, in 10 s, 36 s, 2 min 44 s and 5 s of processor time. A context is first
+passed over five times at step 20, and the count grows by at most one a cycle, so a sixth pass cannot come before
+step 21, the last step of the 22-cycle run. Every scheduler property therefore runs in CI. The release slice checks
+the first two release checks, and the later ones are left to the full depth. The wait task at 22 cycles took 1 min 41 s
+alone, and 2 min 7 s with 9-bit block numbers (``-D PROOF_BLOCK_WIDTH=9``, on the harness before the writer waited
+for offers), which saves nothing, so CI keeps 12 bits.
+
+The bounded tasks drop the invariants. The wait for offers only acts 1,024 blocks behind the writer, which a run of
+24 cycles cannot reach, and the cover task still reaches the wait bound at step 20.
 
 The scheduler testbench runs three lanes of twelve contexts against behavioural lanes (a pass takes its samples at two
 per cycle plus 4 to 16 cycles, and the lane takes its next dispatch in the last 32 cycles of the running pass), loop

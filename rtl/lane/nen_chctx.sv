@@ -58,6 +58,16 @@ module nen_chctx
   localparam int unsigned RamWidth = 256;
   localparam int unsigned FirstChannel = LANE * Contexts;
 
+  // START HOLD BOUND
+  // Cycles a start can wait for an epoch outside a time loss (lane chapter, commits).
+  localparam int unsigned WritebackWords = int'(LaneWordAccHigh) - int'(LaneWordSetup) + 1;
+  localparam int unsigned PassesInReach = 3;  // in writeback, running, loaded
+  localparam int unsigned GrantsPerContext = 3 + CFG.shadow_slots;  // update, notify, loss, flush
+  // words, close, update, notify and flush of each pass
+  localparam int unsigned GrantsPerPass = WritebackWords + 3 + CFG.shadow_slots;
+  localparam int unsigned StartHoldLimit = 2 + Contexts * GrantsPerContext +
+      PassesInReach * GrantsPerPass + CFG.shadow_slots;
+
   typedef logic [LaneWordWidth-1:0] word_t;
   typedef logic [RamWidth-1:0] ram_word_t;
 
@@ -217,11 +227,23 @@ module nen_chctx
       (commit_q.action != CommitStart || wb_idle)));
 
   // START BEHIND EPOCHS
-  // A start waits while an epoch is at the port or taken and not yet accounted, so an epoch from
-  // before a time loss is never left waiting for the new track. Dispatches go on meanwhile, because
-  // the open epoch that holds the port may need them.
+  // A start waits for an epoch that is being taken or is taken and not yet accounted. An epoch
+  // that waits at the port behind an open epoch is not waited for, because the open epoch may
+  // need samples that never come, except after a time loss: every epoch that reaches the port
+  // without a gap from the loss on is of the old time line and is accounted before any start, so
+  // the new track never has to cover its sample. Dispatches go on meanwhile.
+  logic loss_fence_q;  // old time line epochs still at the port or taken
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_fence_q <= 1'b0;
+    end else begin
+      loss_fence_q <= time_lost_i || (loss_fence_q && (epoch_valid_i || req_epoch));
+    end
+  end
+
   assign start_held = commit_valid_q && commit_here && (commit_q.action == CommitStart) &&
-      (epoch_valid_i || req_epoch);
+      (req_epoch || (epoch_valid_i && (epoch_ready_o || loss_fence_q)));
 
   // COMMAND INSERT
   logic     cmd_valid_q;
@@ -703,7 +725,8 @@ module nen_chctx
 
   StartBehindEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_commit && commit_here && commit_q.action == CommitStart |-> !epoch_valid_i && !req_epoch);
+      grant_commit && commit_here && commit_q.action == CommitStart |-> !req_epoch &&
+      !(epoch_valid_i && epoch_ready_o) && !(epoch_valid_i && loss_fence_q));
 
   LossBeforeCommit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_commit |-> loss_q == '0);
@@ -745,6 +768,17 @@ module nen_chctx
       pass_o.state.code_chip,
       pass_o.state.code_epoch
   });
+
+  // START HOLD
+  // Outside a time loss a start waits for one epoch transfer and its accounting grant. Loads rank
+  // below the accounting, so only the passes already written back, running or loaded can close
+  // meanwhile, and every context adds at most one update, one notify, one loss grant and the
+  // flush of its slots.
+  /* verilator lint_off SYNCASYNCNET */
+  StartHoldBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (start_held && !loss_fence_q) [* StartHoldLimit] |=> !(start_held && !loss_fence_q));
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

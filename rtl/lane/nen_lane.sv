@@ -227,6 +227,12 @@ module nen_lane
       dump_valid_o && !dump_ready_i |=> dump_valid_o && $stable(
       dump_o
   ));
+
+  // COVER POINTS
+  CoverCommandMidBlock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_valid_o && status_ready_i && status_o.status == CmdApplied &&
+      status_o.index[BlockOffsetWidth-1:0] != '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

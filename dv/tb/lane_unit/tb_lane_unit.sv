@@ -480,6 +480,7 @@ module tb_lane_unit;
   // HOST: COMMITS
   chan_commit_t commit_queue[$];
   longint commit_taken_cycle;
+  longint commit_cycles[$];  // every commit handshake
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -489,6 +490,7 @@ module tb_lane_unit;
       if (commit_valid && commit_ready) begin
         void'(commit_queue.pop_front());
         commit_taken_cycle = cycle;
+        commit_cycles.push_back(cycle);
       end
       if (commit_queue.size() != 0) begin
         commit_valid <= 1'b1;
@@ -573,6 +575,9 @@ module tb_lane_unit;
   bit collect_latches;  // keep the entries for a check after the run
   epoch_latch_t collected[$];
   longint epoch_first_seen[int];  // first cycle each epoch number is at the port
+  longint epoch_taken_cycle[int];  // cycle each epoch number is taken
+  int gatherer_turn;  // latch output taken in one cycle of this many, random when zero
+  bit gatherer_stalled;  // latch output never taken
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -580,7 +585,10 @@ module tb_lane_unit;
       epoch <= '0;
       latch_ready <= 1'b0;
     end else begin
-      if (epoch_valid && epoch_ready) void'(epoch_queue.pop_front());
+      if (epoch_valid && epoch_ready) begin
+        epoch_taken_cycle[int'(epoch.number)] = cycle;
+        void'(epoch_queue.pop_front());
+      end
       if (epoch_valid && !epoch_first_seen.exists(int'(epoch.number)))
         epoch_first_seen[int'(epoch.number)] = cycle;
       if (epoch_queue.size() != 0) begin
@@ -622,7 +630,9 @@ module tb_lane_unit;
           expected_latch.delete(ch);
         end
       end
-      latch_ready <= ($urandom_range(99) < ready_percent);
+      if (gatherer_stalled) latch_ready <= 1'b0;
+      else if (gatherer_turn > 0) latch_ready <= (cycle % gatherer_turn == 0);
+      else latch_ready <= ($urandom_range(99) < ready_percent);
     end
   end
 
@@ -755,6 +765,10 @@ module tb_lane_unit;
     expected_latch.delete();
     epoch_queue.delete();
     epoch_first_seen.delete();
+    epoch_taken_cycle.delete();
+    commit_cycles.delete();
+    gatherer_turn = 0;
+    gatherer_stalled = 0;
     collected.delete();
     collect_latches = 0;
     block_done_cycle.delete();
@@ -1408,6 +1422,294 @@ module tb_lane_unit;
       fail("race: only one side of the time loss was reached");
   endtask
 
+  // SCENARIOS: START BEHIND A STALLED GATHERER
+  // The limits are the lane chapter's (commits). Outside a time loss a start waits for one epoch transfer and its
+  // accounting grant, and an epoch at the port behind an open one is accounted against the new track. After a time
+  // loss it also waits for the old epochs at the port, whose entries leave at the gatherer's pace.
+  localparam int ShadowSlots = int'(CFG.shadow_slots);
+  localparam int GathererTurn = int'(CFG.bands * CFG.lanes_per_band);  // passed over five times
+  localparam int StartHoldLimit = 2 + Contexts * (3 + ShadowSlots) + 3 * (9 + ShadowSlots) + ShadowSlots;
+  localparam int LossHoldLimit = StartHoldLimit + Contexts * (1 + ShadowSlots) + (Contexts + 1) * GathererTurn;
+  localparam longint HoldBound = 20_000;
+
+  // Cycles the first of two commits waited between its handshake and its grant, from the second handshake.
+  function automatic int commit_wait(int first);
+    return int'(commit_cycles[first+1] - commit_cycles[first]) - 2;
+  endfunction
+
+  function automatic chan_commit_t foreign_commit();
+    chan_commit_t c = '0;
+    c.channel = channel_t'((Lane + 1) * Contexts);
+    c.action  = CommitUpdate;
+    return c;
+  endfunction
+
+  task automatic wait_until_taken(string name, int number);
+    longint waited = 0;
+    while (!epoch_taken_cycle.exists(
+        number
+    )) begin
+      @(posedge clk);
+      if (++waited > HoldBound) $fatal(1, "%s: epoch %0d never taken", name, number);
+    end
+  endtask
+
+  // The collected entries of every channel, in order, against the expected ones.
+  task automatic check_entries(string name, epoch_latch_t want[Contexts][$]);
+    for (int c = 0; c < Contexts; c++) begin
+      epoch_latch_t got[$];
+      foreach (collected[i]) begin
+        if (int'(collected[i].channel) == Lane * Contexts + c) got.push_back(collected[i]);
+      end
+      checks++;
+      if (got.size() != want[c].size()) begin
+        fail($sformatf(
+             "%s: channel %0d gave %0d entries, expected %0d", name, c, got.size(), want[c].size()
+             ));
+        continue;
+      end
+      foreach (want[c][i]) begin
+        checks++;
+        if (got[i] != want[c][i]) begin
+          fail($sformatf(
+               "%s: channel %0d epoch %0d: expected %s at %0d generation %0d, seen %s at %0d generation %0d",
+               name,
+               c,
+               want[c][i].epoch,
+               want[c][i].kind.name(),
+               want[c][i].index,
+               want[c][i].generation,
+               got[i].kind.name(),
+               got[i].index,
+               got[i].generation
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Epoch 21 opens on three running contexts and the gatherer takes nothing, so it cannot close. Epoch 22 waits at
+  // the port behind it. A start of context 0 must be granted within StartHoldLimit, and the gatherer stays stalled
+  // for twenty times LossHoldLimit. Once it runs again epoch 22 must take the latch of the new track, whose sample
+  // lies five blocks past the start block, so the track cannot pass it before epoch 21 closes.
+  task automatic scenario_hold_stall();
+    string name = "hold behind a stalled gatherer";
+    chan_model first_epoch[Contexts];
+    chan_model second_epoch[Contexts];
+    chan_cfg_t cfg;
+    chan_commit_t start;
+    epoch_latch_t want[Contexts][$];
+    longint index_a = 512 * 4 + 40;
+    longint index_b = 512 * 14 + 100;
+    longint stall_end;
+    longint waited;
+    int first;
+    int wait_cycles;
+    reset_all();
+    end_block = 18;
+    ready_percent = 70;
+    ring_delay_max = 2;
+    loop_delay = 40;
+    collect_latches = 1;
+    gatherer_stalled = 1;
+    for (int k = 1; k <= 3; k++) begin
+      cfg = make_cfg(
+          short_code(
+              k + 2
+          ),
+          (k == 2) ? ModeVector : ModeScalar,
+          0,
+          0.2 + 0.01 * k,
+          0.01 * k,
+          9 * k,
+          1,
+          1,
+          k + 2
+      );
+      first_epoch[k] = add_track(k, 1, cfg);
+      first_epoch[k].epoch_index = index_a;
+      first_epoch[k].epoch_number = 32'd21;
+      first_epoch[k].run(end_block * 512);
+      second_epoch[k] = new(Lane * Contexts + k, 1, cfg);
+      second_epoch[k].epoch_index = index_b;
+      second_epoch[k].epoch_number = 32'd22;
+      second_epoch[k].run(end_block * 512);
+    end
+    cfg = make_cfg(short_code(9), ModeScalar, 9, 0.19, 0.03, 20, 1, 1, 9);
+    second_epoch[0] = new(Lane * Contexts, 1, cfg);
+    second_epoch[0].epoch_index = index_b;
+    second_epoch[0].epoch_number = 32'd22;
+    second_epoch[0].run(end_block * 512);
+
+    while (start_events[3] == 0) @(posedge clk);
+    epoch_queue.push_back('{number: 32'd21, index: sample_index_t'(index_a)});
+    wait_until_taken(name, 21);
+    epoch_queue.push_back('{number: 32'd22, index: sample_index_t'(index_b)});
+    repeat (100) @(posedge clk);
+    checks++;
+    if (epoch_taken_cycle.exists(22))
+      fail($sformatf("%s: epoch 22 taken while epoch 21 is open", name));
+
+    // the start, then a commit of another lane whose handshake shows the grant
+    first = commit_cycles.size();
+    models[0].push_back(second_epoch[0]);
+    start.channel = channel_t'(Lane * Contexts);
+    start.action = CommitStart;
+    start.cfg = second_epoch[0].start_cfg();
+    commit_queue.push_back(start);
+    commit_queue.push_back(foreign_commit());
+    stall_end = cycle + 20 * longint'(LossHoldLimit);
+    while (cycle < stall_end) @(posedge clk);
+    checks++;
+    if (commit_cycles.size() < first + 2) begin
+      fail($sformatf("%s: start still waiting after %0d cycles", name, 20 * LossHoldLimit));
+    end else begin
+      wait_cycles = commit_wait(first);
+      $display("%s: start granted after %0d cycles (limit %0d), epoch 22 still at the port", name,
+               wait_cycles, StartHoldLimit);
+      if (wait_cycles > StartHoldLimit)
+        fail($sformatf("%s: start waited %0d cycles, limit %0d", name, wait_cycles, StartHoldLimit
+             ));
+    end
+    checks++;
+    if (start_events[0] != 1) fail($sformatf("%s: no CtxStart while the gatherer stalled", name));
+    checks++;
+    if (epoch_taken_cycle.exists(22))
+      fail($sformatf("%s: epoch 22 taken while epoch 21 is open", name));
+
+    // the gatherer runs again
+    gatherer_stalled = 0;
+    waited = 0;
+    while (collected.size() < 2 * Contexts || !all_done()) begin
+      @(posedge clk);
+      if (++waited > HoldBound) begin
+        fail($sformatf("%s: %0d of %0d epoch entries", name, collected.size(), 2 * Contexts));
+        return;
+      end
+    end
+    for (int c = 0; c < Contexts; c++) begin
+      if (c >= 1 && c <= 3) want[c].push_back(first_epoch[c].latches[0]);
+      else want[c].push_back(absent_entry(c, LatchDisabled, 21, index_a));
+      if (c <= 3) want[c].push_back(second_epoch[c].latches[0]);
+      else want[c].push_back(absent_entry(c, LatchDisabled, 22, index_b));
+    end
+    check_entries(name, want);
+    wait_done(name);
+  endtask
+
+  // Epoch 21 opens on three running contexts and epoch 22, whose sample lies beyond the run as after a band reset,
+  // waits at the port behind it. The gatherer takes one entry of the lane in six cycles, its slowest. The time loss
+  // comes while the nine absent entries of epoch 21 are still leaving, and the restart of context 0 arrives with it.
+  // The start must wait for epoch 22 to be accounted with the old time line, within LossHoldLimit, and epoch 23 must
+  // take the latch of the new track.
+  task automatic scenario_hold_loss();
+    string name = "hold behind a time loss";
+    chan_model restart;
+    chan_cfg_t cfg;
+    chan_commit_t start;
+    epoch_latch_t want[Contexts][$];
+    longint index_a = 512 * 10 + 40;
+    longint index_b = 512 * 40 + 5;
+    longint index_c = 512 * 11 + 70;
+    longint loss_cycle;
+    longint grant_cycle;
+    longint waited;
+    int first;
+    int wait_cycles;
+    reset_all();
+    end_block = 14;
+    ready_percent = 100;
+    ring_delay_max = 2;
+    loop_delay = 40;
+    collect_latches = 1;
+    gatherer_turn = GathererTurn;
+    for (int k = 1; k <= 3; k++) begin
+      chan_model m;
+      cfg = make_cfg(
+          short_code(
+              k + 5
+          ),
+          (k == 2) ? ModeVector : ModeScalar,
+          0,
+          0.21,
+          0.01 * k,
+          7 * k,
+          1,
+          1,
+          k + 5
+      );
+      m = add_track(k, 1, cfg);
+      m.run(end_block * 512);
+      m.truncated = 1;
+    end
+    cfg = make_cfg(short_code(11), ModeScalar, 8, 0.19, 0.02, 30, 1, 1, 11);
+    restart = new(Lane * Contexts, 1, cfg);
+    restart.epoch_index = index_c;
+    restart.epoch_number = 32'd23;
+    restart.run(end_block * 512);
+    start.channel = channel_t'(Lane * Contexts);
+    start.action = CommitStart;
+    start.cfg = restart.start_cfg();
+
+    while (start_events[3] == 0 || slowest_block() < 2) @(posedge clk);
+    epoch_queue.push_back('{number: 32'd21, index: sample_index_t'(index_a)});
+    epoch_queue.push_back('{number: 32'd22, index: sample_index_t'(index_b)});
+    wait_until_taken(name, 21);
+    repeat (4) @(posedge clk);
+
+    // the time loss, and the restart with a commit of another lane behind it
+    first = commit_cycles.size();
+    @(negedge clk);
+    time_lost  = 1'b1;
+    loss_cycle = cycle;
+    models[0].push_back(restart);
+    commit_queue.push_back(start);
+    commit_queue.push_back(foreign_commit());
+    @(negedge clk);
+    time_lost = 1'b0;
+    for (int k = 1; k <= 3; k++) begin
+      while (stop_events[k] == 0) @(posedge clk);
+    end
+    waited = 0;
+    while (commit_cycles.size() < first + 2) begin
+      @(posedge clk);
+      if (++waited > HoldBound) $fatal(1, "%s: start never granted", name);
+    end
+    wait_cycles = commit_wait(first);
+    grant_cycle = commit_cycles[first+1] - 1;
+    $display("%s: start taken %0d cycles after the time loss, granted after %0d cycles (limit %0d)",
+             name, commit_cycles[first] - loss_cycle, wait_cycles, LossHoldLimit);
+    checks++;
+    if (commit_cycles[first] - loss_cycle > 2)
+      fail($sformatf("%s: start not taken with the time loss", name));
+    checks++;
+    if (wait_cycles > LossHoldLimit)
+      fail($sformatf("%s: start waited %0d cycles, limit %0d", name, wait_cycles, LossHoldLimit));
+    checks++;
+    if (!epoch_taken_cycle.exists(22) || epoch_taken_cycle[22] >= grant_cycle)
+      fail($sformatf("%s: start granted before epoch 22 was taken", name));
+
+    while (start_events[0] == 0) @(posedge clk);
+    epoch_queue.push_back('{number: 32'd23, index: sample_index_t'(index_c)});
+    waited = 0;
+    while (collected.size() < 3 * Contexts || !all_done()) begin
+      @(posedge clk);
+      if (++waited > HoldBound) begin
+        fail($sformatf("%s: %0d of %0d epoch entries", name, collected.size(), 3 * Contexts));
+        return;
+      end
+    end
+    for (int c = 0; c < Contexts; c++) begin
+      latch_kind_e kind = (c >= 1 && c <= 3) ? LatchStopped : LatchDisabled;
+      want[c].push_back(absent_entry(c, kind, 21, index_a));
+      want[c].push_back(absent_entry(c, kind, 22, index_b));
+      if (c == 0) want[c].push_back(restart.latches[0]);
+      else want[c].push_back(absent_entry(c, kind, 23, index_c));
+    end
+    check_entries(name, want);
+    wait_done(name);
+  endtask
+
   // SCENARIO: RESET IN TRAFFIC
   // A reset while passes run, with a commit and a command waiting in the first cycle after it, then an epoch
   // that finds one context not started.
@@ -1638,6 +1940,8 @@ module tb_lane_unit;
     scenario_ordinary();
     scenario_budget();
     scenario_race();
+    scenario_hold_stall();
+    scenario_hold_loss();
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("PASS");
