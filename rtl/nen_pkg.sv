@@ -50,6 +50,29 @@ package nen_pkg;
       lane_dump_depth: 4
   };
 
+  // Two lanes of two contexts and 1,024-point transforms, small enough for one layout and a
+  // gate-level run of the top
+  localparam nen_cfg_t NEN_CFG_SMALL = '{
+      bands: 2,
+      lanes_per_band: 1,
+      contexts_per_lane: 2,
+      block_samples: 512,
+      ring_blocks: 16,
+      sample_fifo_depth: 8,
+      shadow_slots: 2,
+      code_ram_words: 4096,
+      fft_max_points: 1024,
+      snapshot_samples: 4096,
+      acq_queue_depth: 4,
+      cmd_queue_depth: 64,
+      cmd_status_depth: 64,
+      record_rings: 4,
+      axi_max_burst: 16,
+      axi_outstanding: 4,
+      event_inputs: 4,
+      lane_dump_depth: 4
+  };
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned nen_channels(nen_cfg_t cfg);
     return cfg.bands * cfg.lanes_per_band * cfg.contexts_per_lane;
@@ -565,46 +588,46 @@ package nen_pkg;
 
   // loaded context, handed to the datapath
   typedef struct packed {
-    context_t                          ctx;
-    channel_gen_t                      generation;
-    block_num_t                        block;
-    block_offset_t                     offset;
-    logic                              resume;
-    code_cfg_t                         code;
-    tap_offset_t [Taps-1:0]            tap_offset;
-    logic [IntPeriodsWidth-1:0]        periods;
-    lane_state_t                       state;
-    nco_cmd_t [1:0]                    cmd;
-    logic [1:0]                        cmd_valid;     // falls in this pass
-    logic                              epoch_valid;   // falls in this pass
-    block_offset_t                     epoch_offset;
-    logic [31:0]                       epoch_number;
+    context_t                   ctx;
+    channel_gen_t               generation;
+    block_num_t                 block;
+    block_offset_t              offset;
+    logic                       resume;
+    code_cfg_t                  code;
+    tap_offset_t [Taps-1:0]     tap_offset;
+    logic [IntPeriodsWidth-1:0] periods;
+    lane_state_t                state;
+    nco_cmd_t [1:0]             cmd;
+    logic [1:0]                 cmd_valid;     // falls in this pass
+    logic                       epoch_valid;   // falls in this pass
+    block_offset_t              epoch_offset;
+    logic [31:0]                epoch_number;
   } lane_pass_t;
 
   // one or two samples from the sequencer, or a command's chip move
   typedef struct packed {
-    logic                             move;           // chip move only, no samples
-    block_offset_t                    offset;         // first sample
-    logic                             two;
-    logic                             resume_first;   // skip the dump check of the first sample
-    logic [CarrPhaseWidth-1:0]        phase_a;
-    logic [CarrPhaseWidth-1:0]        phase_b;
-    logic signed [1:0]                wrap_ab;        // whole cycles from a to b
-    logic signed [1:0]                wrap_total;     // whole cycles over the slot
-    logic [CodeFracWidth-1:0]         frac_a;
-    logic [CodeFracWidth-1:0]         frac_b;
-    logic                             carry_ab;       // chip from a to b
-    logic                             carry_total;    // chip over the slot
-    logic [CarrPhaseWidth-1:0]        next_phase;
-    logic [CodeFracWidth-1:0]         next_frac;
-    sample_t                          sample_a;
-    sample_t                          sample_b;
-    block_flags_t                     flags;
-    logic                             epoch_a;
-    logic                             epoch_b;
-    logic signed [2:0]                chip_move;      // -2 to +2
-    logic signed [1:0]                whole_move;
-    chan_mode_e                       mode;
+    logic                      move;          // chip move only, no samples
+    block_offset_t             offset;        // first sample
+    logic                      two;
+    logic                      resume_first;  // skip the dump check of the first sample
+    logic [CarrPhaseWidth-1:0] phase_a;
+    logic [CarrPhaseWidth-1:0] phase_b;
+    logic signed [1:0]         wrap_ab;       // whole cycles from a to b
+    logic signed [1:0]         wrap_total;    // whole cycles over the slot
+    logic [CodeFracWidth-1:0]  frac_a;
+    logic [CodeFracWidth-1:0]  frac_b;
+    logic                      carry_ab;      // chip from a to b
+    logic                      carry_total;   // chip over the slot
+    logic [CarrPhaseWidth-1:0] next_phase;
+    logic [CodeFracWidth-1:0]  next_frac;
+    sample_t                   sample_a;
+    sample_t                   sample_b;
+    block_flags_t              flags;
+    logic                      epoch_a;
+    logic                      epoch_b;
+    logic signed [2:0]         chip_move;     // -2 to +2
+    logic signed [1:0]         whole_move;
+    chan_mode_e                mode;
   } lane_slot_t;
 
   // samples with the state the taps need
@@ -613,24 +636,24 @@ package nen_pkg;
     logic                          valid_b;
     sample_t                       sample_a;
     sample_t                       sample_b;
-    logic [5:0]                    phase_a;  // carrier table index
+    logic [5:0]                    phase_a;    // carrier table index
     logic [5:0]                    phase_b;
-    logic [5:0]                    frac_a;   // 1/64 chip
+    logic [5:0]                    frac_a;     // 1/64 chip
     logic [5:0]                    frac_b;
     logic [WindowPointerWidth-1:0] pointer_a;
     logic [WindowPointerWidth-1:0] pointer_b;
     logic                          dump_a;
     logic                          dump_b;
-    dump_t                         dump;     // accumulators filled in later
+    dump_t                         dump;       // accumulators filled in later
   } lane_tap_slot_t;
 
   // datapath state at the end of a pass
   typedef struct packed {
     context_t      ctx;
-    block_num_t    block;        // cursor
+    block_num_t    block;         // cursor
     block_offset_t offset;
-    logic          wait_update;  // stopped at a scalar or hybrid dump
-    logic          overrun;      // read an overrun block
+    logic          wait_update;   // stopped at a scalar or hybrid dump
+    logic          overrun;       // read an overrun block
     logic          latched;
     logic [1:0]    cmd_applied;
     logic [1:0]    cmd_rejected;
@@ -731,10 +754,10 @@ package nen_pkg;
 
   typedef struct packed {
     band_gen_t                     band_gen;
-    logic                          discontinuity;  // sticky
+    logic                          discontinuity;    // sticky
     logic                          cfg_pending;
-    sample_index_t                 cfg_index;      // first entry with cfg_i
-    logic [FeCountWidth-1:0]       dropped;        // in the sample domain
+    sample_index_t                 cfg_index;        // first entry with cfg_i
+    logic [FeCountWidth-1:0]       dropped;          // in the sample domain
     logic [FeCountWidth-1:0]       gaps;
     logic [FeCountWidth-1:0]       overflows;
     logic [FeCountWidth-1:0]       blanked;
@@ -742,9 +765,9 @@ package nen_pkg;
     notch_zero_t [FeNotches-1:0]   notch_z;
     notch_weight_t [FeNotches-1:0] notch_w;
     logic [FeNotches-1:0]          notch_converged;
-    logic [FeGainWidth-1:0]        gain;           // requantizer gain in use
+    logic [FeGainWidth-1:0]        gain;             // requantizer gain in use
     logic [15:0]                   agc_windows;
-    agc_count_t [1:0][AgcBins-1:0] agc_bins;       // [rail][bin], rail 0 is I
+    agc_count_t [1:0][AgcBins-1:0] agc_bins;         // [rail][bin], rail 0 is I
   } fe_status_t;
 
   // ==========================================================================
@@ -799,12 +822,12 @@ package nen_pkg;
   // filter state word of a channel
   typedef struct packed {
     channel_gen_t                     generation;
-    chan_mode_e                       mode;        // mode of the last dump
+    chan_mode_e                       mode;          // mode of the last dump
     logic                             prompt_valid;
-    logic signed [15:0]               prompt_i;    // normalized prompt of the last dump
+    logic signed [15:0]               prompt_i;      // normalized prompt of the last dump
     logic signed [15:0]               prompt_q;
     logic signed [LoopStateWidth-1:0] carr_freq;
-    logic signed [LoopStateWidth-1:0] carr_rate;   // carrier frequency change per dump
+    logic signed [LoopStateWidth-1:0] carr_rate;     // carrier frequency change per dump
     logic signed [LoopStateWidth-1:0] code_freq;
   } loop_state_t;
 
@@ -839,19 +862,19 @@ package nen_pkg;
 
   // direct settings and the shadow copies taken by a commit
   typedef struct packed {
-    logic [TimeRateWidth-1:0]                 rate;             // shadow
-    time_t                                    phase_step;       // shadow, signed
-    logic                                     pps_enable;       // shadow
-    time_t                                    pps_instant;      // shadow
-    logic [PpsOffsetWidth-1:0]                pps_offset;       // shadow
-    logic [PpsPeriodWidth-1:0]                pps_period;       // shadow
-    logic [PpsPulseWidth-1:0]                 pps_pulse;
-    logic [MaxEventInputs-1:0]                event_enable;
-    event_edge_e [MaxEventInputs-1:0]         event_edge;
-    logic                                     epoch_enable;     // shadow
-    sample_index_t                            epoch_first;      // shadow
-    logic [EpochPeriodWidth-1:0]              epoch_period;     // shadow
-    logic signed [31:0]                       epoch_band1_offset;  // shadow
+    logic [TimeRateWidth-1:0]         rate;                // shadow
+    time_t                            phase_step;          // shadow, signed
+    logic                             pps_enable;          // shadow
+    time_t                            pps_instant;         // shadow
+    logic [PpsOffsetWidth-1:0]        pps_offset;          // shadow
+    logic [PpsPeriodWidth-1:0]        pps_period;          // shadow
+    logic [PpsPulseWidth-1:0]         pps_pulse;
+    logic [MaxEventInputs-1:0]        event_enable;
+    event_edge_e [MaxEventInputs-1:0] event_edge;
+    logic                             epoch_enable;        // shadow
+    sample_index_t                    epoch_first;         // shadow
+    logic [EpochPeriodWidth-1:0]      epoch_period;        // shadow
+    logic signed [31:0]               epoch_band1_offset;  // shadow
   } time_cfg_t;
 
   typedef struct packed {
@@ -863,14 +886,14 @@ package nen_pkg;
 
   typedef struct packed {
     time_t                     now;
-    logic                      pps_edge;        // strobe
-    logic [PpsErrorWidth-1:0]  pps_error;       // residual of the last edge, 2^-32 sample
-    logic                      pps_late;        // last residual saturated
-    time_t                     pps_time;        // time base at the last edge
-    time_t                     pps_next;        // commanded instant of the next edge
+    logic                      pps_edge;       // strobe
+    logic [PpsErrorWidth-1:0]  pps_error;      // residual of the last edge, 2^-32 sample
+    logic                      pps_late;       // last residual saturated
+    time_t                     pps_time;       // time base at the last edge
+    time_t                     pps_next;       // commanded instant of the next edge
     logic [31:0]               pps_count;
-    logic [MaxEventInputs-1:0] event_seen;      // strobes
-    logic                      event_drop;      // strobe
+    logic [MaxEventInputs-1:0] event_seen;     // strobes
+    logic                      event_drop;     // strobe
     logic [31:0]               event_dropped;
   } time_status_t;
 
@@ -891,9 +914,9 @@ package nen_pkg;
 
   // band-1 entry time minus band-0 entry time of one epoch
   typedef struct packed {
-    logic                        valid;  // strobe
+    logic                        valid;   // strobe
     logic [EpochNumberWidth-1:0] number;
-    logic signed [63:0]          skew;   // 2^-32 sample
+    logic signed [63:0]          skew;    // 2^-32 sample
   } epoch_skew_t;
 
   localparam int unsigned EpochChannels = 72;  // entries of every epoch
@@ -928,26 +951,26 @@ package nen_pkg;
     logic [EpochNumberWidth-1:0] number;
     sample_index_t               band0_index;
     sample_index_t               band1_index;
-    logic [EpochChannels-1:0]    have;        // entry received, by channel
-    logic [MaxBands-1:0]         lost;        // band reported absent
+    logic [EpochChannels-1:0]    have;         // entry received, by channel
+    logic [MaxBands-1:0]         lost;         // band reported absent
     logic                        cut;
-    logic [MaxBands-1:0]         measured;    // entry time of the band known
-    logic [MaxBands-1:0]         damaged;     // entry sample was a gap or overflow fill
+    logic [MaxBands-1:0]         measured;     // entry time of the band known
+    logic [MaxBands-1:0]         damaged;      // entry sample was a gap or overflow fill
     time_t                       band0_at;
     time_t                       band1_at;
     logic                        skew_known;
     logic signed [63:0]          skew;
-    logic [3:0]                  damage;      // gap, overflow, overrun, blanked of any entry
-    logic [7:0]                  present;     // entries received as latches
-    logic [7:0]                  invalid;     // latches with a gap, overflow or overrun
+    logic [3:0]                  damage;       // gap, overflow, overrun, blanked of any entry
+    logic [7:0]                  present;      // entries received as latches
+    logic [7:0]                  invalid;      // latches with a gap, overflow or overrun
   } epoch_buf_t;
 
   // epoch gatherer status, shown in the tracking register block
   typedef struct packed {
-    logic [31:0]           completed;    // epoch record sets handed to the measurement ring
-    logic [31:0]           dropped;      // epochs dropped whole
-    logic [MaxBands-1:0]   band_absent;  // band reported absent since its reset
-    logic                  drop;         // strobe, an epoch was dropped
+    logic [31:0]         completed;    // epoch record sets handed to the measurement ring
+    logic [31:0]         dropped;      // epochs dropped whole
+    logic [MaxBands-1:0] band_absent;  // band reported absent since its reset
+    logic                drop;         // strobe, an epoch was dropped
   } epoch_status_t;
 
   // lock detection, bit sync and data bits (nen_lock)
@@ -973,12 +996,12 @@ package nen_pkg;
   } lock_chan_cfg_t;
 
   typedef struct packed {
-    logic signed [LockPliWidth-1:0]  pli_threshold;
-    logic [LockCn0Width-1:0]         cn0_threshold;
-    lock_bin_t                       sync_minimum;
-    lock_bin_t                       sync_margin;
-    logic [LockSlipShiftWidth-1:0]   slip_shift;
-    logic [LockBitCountWidth-1:0]    record_bits;   // 1 to 64
+    logic signed [LockPliWidth-1:0] pli_threshold;
+    logic [LockCn0Width-1:0]        cn0_threshold;
+    lock_bin_t                      sync_minimum;
+    lock_bin_t                      sync_margin;
+    logic [LockSlipShiftWidth-1:0]  slip_shift;
+    logic [LockBitCountWidth-1:0]   record_bits;    // 1 to 64
   } lock_cfg_t;
 
   // 64-bit running sum with the carry out of the low word held back
@@ -989,103 +1012,103 @@ package nen_pkg;
   } lock_sum_t;
 
   typedef struct packed {
-    logic      valid;
-    logic      gap;
-    logic      overflow;
-    logic      overrun;
-    logic      blanked;
+    logic valid;
+    logic gap;
+    logic overflow;
+    logic overrun;
+    logic blanked;
   } lock_rec_flags_t;
 
   // per-channel state word
   typedef struct packed {
-    channel_gen_t                    generation;
-    logic [LockCountWidth-1:0]       window_count;
-    logic [31:0]                     window_start;  // low word of the index
-    lock_sum_t                       sum_prompt;
-    lock_sum_t                       sum_noise;
-    lock_sum_t                       sum_narrow;    // I^2 - Q^2 of prompt
-    lock_phase_t                     phase;         // of the last dump
-    logic                            last_negative;
-    logic                            last_dominant;
-    lock_bin_t [LockBins-1:0]        histogram;
-    lock_phase_t                     leader;
-    lock_bin_t                       leader_count;
-    lock_bin_t                       runner_count;
-    logic                            synced;
-    lock_phase_t                     bit_phase;     // phase of the first dump of a bit
-    lock_phase_t                     close_phase;   // phase of the last dump of a bit
-    logic                            bit_open;
-    logic signed [31:0]              bit_sum;
-    logic [LockRecordBits-1:0]       bits;
-    logic [LockBitCountWidth-1:0]    bit_count;
-    sample_index_t                   first_edge;
-    logic [CodeEpochWidth-1:0]       first_epoch;
-    lock_rec_flags_t                 rec_flags;
+    channel_gen_t                 generation;
+    logic [LockCountWidth-1:0]    window_count;
+    logic [31:0]                  window_start;   // low word of the index
+    lock_sum_t                    sum_prompt;
+    lock_sum_t                    sum_noise;
+    lock_sum_t                    sum_narrow;     // I^2 - Q^2 of prompt
+    lock_phase_t                  phase;          // of the last dump
+    logic                         last_negative;
+    logic                         last_dominant;
+    lock_bin_t [LockBins-1:0]     histogram;
+    lock_phase_t                  leader;
+    lock_bin_t                    leader_count;
+    lock_bin_t                    runner_count;
+    logic                         synced;
+    lock_phase_t                  bit_phase;      // phase of the first dump of a bit
+    lock_phase_t                  close_phase;    // phase of the last dump of a bit
+    logic                         bit_open;
+    logic signed [31:0]           bit_sum;
+    logic [LockRecordBits-1:0]    bits;
+    logic [LockBitCountWidth-1:0] bit_count;
+    sample_index_t                first_edge;
+    logic [CodeEpochWidth-1:0]    first_epoch;
+    lock_rec_flags_t              rec_flags;
   } lock_state_t;
 
   // data-bit record before formatting
   typedef struct packed {
-    channel_t                        channel;
-    channel_gen_t                    generation;
-    lock_rec_flags_t                 flags;
-    band_gen_t                       band_gen;
-    sample_index_t                   first_edge;
-    logic [CodeEpochWidth-1:0]       first_epoch;
-    logic [LockRecordBits-1:0]       bits;
-    logic [LockBitCountWidth-1:0]    count;
-    logic [LockPeriodWidth-1:0]      bit_period;
+    channel_t                     channel;
+    channel_gen_t                 generation;
+    lock_rec_flags_t              flags;
+    band_gen_t                    band_gen;
+    sample_index_t                first_edge;
+    logic [CodeEpochWidth-1:0]    first_epoch;
+    logic [LockRecordBits-1:0]    bits;
+    logic [LockBitCountWidth-1:0] count;
+    logic [LockPeriodWidth-1:0]   bit_period;
   } lock_bits_t;
 
   // one dump reduced to what the state update needs
   typedef struct packed {
-    channel_t                        channel;
-    channel_gen_t                    generation;
-    sample_index_t                   index;
-    logic [CodeEpochWidth-1:0]       code_epoch;
-    dump_flags_t                     flags;
-    lock_chan_cfg_t                  cfg;
-    logic                            negative;      // prompt I below zero
-    logic                            dominant;        // prompt I dominates prompt Q
-    logic signed [25:0]              bit_term;      // prompt I >>> 6
-    logic [63:0]                     prompt_term;
-    logic [63:0]                     noise_term;
-    logic [63:0]                     narrow_term;   // signed
+    channel_t                  channel;
+    channel_gen_t              generation;
+    sample_index_t             index;
+    logic [CodeEpochWidth-1:0] code_epoch;
+    dump_flags_t               flags;
+    lock_chan_cfg_t            cfg;
+    logic                      negative;     // prompt I below zero
+    logic                      dominant;     // prompt I dominates prompt Q
+    logic signed [25:0]        bit_term;     // prompt I >>> 6
+    logic [63:0]               prompt_term;
+    logic [63:0]               noise_term;
+    logic [63:0]               narrow_term;  // signed
   } lock_term_t;
 
   // sums of a completed window
   typedef struct packed {
-    lock_sum_t                       prompt;
-    lock_sum_t                       noise;
-    lock_sum_t                       narrow;
-    logic [31:0]                     span;          // samples covered
-    logic [LockWindowWidth-1:0]      window;
+    lock_sum_t                  prompt;
+    lock_sum_t                  noise;
+    lock_sum_t                  narrow;
+    logic [31:0]                span;    // samples covered
+    logic [LockWindowWidth-1:0] window;
   } lock_window_t;
 
   // outcome of one dump, in dump order
   typedef struct packed {
-    channel_t                        channel;
-    channel_gen_t                    generation;
-    logic                            restart;       // state restarted at this dump
-    logic                            window_end;    // estimates below are new
-    logic [LockCn0Width-1:0]         cn0;
-    logic signed [LockPliWidth-1:0]  pli;
-    logic                            lock;          // both thresholds met
-    logic                            sync;          // bit sync declared here
-    lock_phase_t                     bit_phase;
-    logic                            slip;
-    logic                            record;        // a data-bit record left
+    channel_t                       channel;
+    channel_gen_t                   generation;
+    logic                           restart;     // state restarted at this dump
+    logic                           window_end;  // estimates below are new
+    logic [LockCn0Width-1:0]        cn0;
+    logic signed [LockPliWidth-1:0] pli;
+    logic                           lock;        // both thresholds met
+    logic                           sync;        // bit sync declared here
+    lock_phase_t                    bit_phase;
+    logic                           slip;
+    logic                           record;      // a data-bit record left
   } lock_result_t;
 
   // per-channel status shown in the registers
   typedef struct packed {
-    channel_gen_t                    generation;
-    logic [7:0]                      windows;       // completed since the restart, wraps
-    lock_phase_t                     bit_phase;
-    logic                            estimate;      // a window completed since the restart
-    logic                            synced;
-    logic                            locked;
-    logic [LockCn0Width-1:0]         cn0;
-    logic signed [LockPliWidth-1:0]  pli;
+    channel_gen_t                   generation;
+    logic [7:0]                     windows;     // completed since the restart, wraps
+    lock_phase_t                    bit_phase;
+    logic                           estimate;    // a window completed since the restart
+    logic                           synced;
+    logic                           locked;
+    logic [LockCn0Width-1:0]        cn0;
+    logic signed [LockPliWidth-1:0] pli;
   } lock_chan_status_t;
 
   // record rings and command queue (nen_dma)

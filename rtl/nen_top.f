@@ -82,6 +82,7 @@ rtl/acq/nen_acq_spec.sv
 rtl/acq/nen_acq_rmw.sv
 rtl/acq/nen_acq_coh.sv
 rtl/acq/nen_acq_ncoh.sv
+rtl/acq/nen_acq_sort.sv
 rtl/acq/nen_acq_peak.sv
 rtl/acq/nen_acq_record.sv
 rtl/acq/nen_acq_search.sv

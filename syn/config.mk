@@ -13,6 +13,12 @@ export SDC_FILE = $(NEN_ROOT)/syn/constraint.sdc
 export TMPDIR ?= /tmp
 export NUM_CORES ?= $(shell nproc)
 
+# REDUCED SIZE
+# NEN_CFG names a configuration of nen_pkg that replaces the top's CFG parameter, for a block too
+# large to lay out at full size.
+NEN_CFG ?=
+export VERILOG_TOP_PARAMS = $(if $(NEN_CFG),CFG nen_pkg::$(NEN_CFG))
+
 # SYNTHESIS
 # The define maps RAM wrapper arrays above 4,096 bits onto the fakeram macros.
 export SYNTH_HDL_FRONTEND = slang

@@ -1,23 +1,140 @@
 #!/usr/bin/env bash
+# usage: summary.sh synth|pnr <block> <reports folder> <logs folder> <seconds>
+# Exits 1 on a miss, and 2 on a missing report, a missing section or a line it cannot read.
 set -euo pipefail
 stage=$1
 block=$2
 reports=$3
 logs=$4
 seconds=$5
+misses=0
 
-cells=$(awk '/ cells$/ { print $1; exit }' "$reports/synth_stat.txt")
-area=$(awk -F': ' '/Chip area for module/ { print $2; exit }' "$reports/synth_stat.txt")
-macros=$(awk '/ fake/ { n += $1 } END { print n + 0 }' "$reports/synth_stat.txt")
-printf '%s %s: %s cells (%s macros), %.0f um2 after synthesis, %d s\n' \
-  "$block" "$stage" "$cells" "$macros" "$area" "$seconds"
+unreadable() {
+  echo "$block UNREADABLE $*" >&2
+  exit 2
+}
 
+miss() {
+  echo "$block MISS $*"
+  misses=$((misses + 1))
+}
+
+report() {
+  test -s "$1" || unreadable "missing or empty report $1"
+  echo "$1"
+}
+
+metric() {
+  local value
+  value=$(grep -o "\"$2\": *[-0-9.eE+]*" "$1" | head -n 1 | sed 's/.*: *//') || true
+  [[ $value =~ ^-?[0-9][0-9.eE+-]*$ ]] || unreadable "no metric $2 in $1"
+  echo "$value"
+}
+
+# SYNTHESIS STATISTICS
+stat=$(report "$reports/synth_stat.txt")
+cells=$(awk '/^ *[0-9]+ +[-0-9.E+]+ +cells$/ { print $1; exit }' "$stat")
+area=$(awk -F': ' '/Chip area for module/ { print $2; exit }' "$stat")
+[[ $cells =~ ^[0-9]+$ ]] || unreadable "no cell count in $stat"
+[[ $area =~ ^[0-9.]+$ ]] || unreadable "no chip area in $stat"
+macros=$(awk '$NF ~ /^fake/ { n += $1 } END { print n + 0 }' "$stat")
+flops=$(awk '$NF ~ /DFF/ { n += $1 } END { print n + 0 }' "$stat")
+printf '%s %s: %s cells, %s flops, %s macros, %.0f um2 after synthesis, %d s\n' \
+  "$block" "$stage" "$cells" "$flops" "$macros" "$area" "$seconds"
+
+# ROUTING AND FLOORPLAN
 if [ "$stage" = pnr ]; then
-  drc=$(grep -o '"detailedroute__route__drc_errors": *[0-9]*' "$logs/5_2_route.json" | grep -o '[0-9]*$')
+  route=$(report "$logs/5_2_route.json")
+  final=$(report "$logs/6_report.json")
+  drc=$(metric "$route" detailedroute__route__drc_errors)
+  placed=$(metric "$final" finish__design__instance__count__stdcell)
+  die=$(metric "$final" finish__design__die__area)
+  utilization=$(metric "$final" finish__design__instance__utilization)
   echo "$block router DRC violations $drc"
-  json=$logs/6_report.json
-  metric() { grep -o "\"$1\": *[0-9.]*" "$json" | head -1 | grep -o '[0-9.]*$'; }
-  echo "$block standard cells after finish $(metric finish__design__instance__count__stdcell)," \
-    "die $(metric finish__design__die__area) um2, utilization $(metric finish__design__instance__utilization)"
+  [ "$drc" = 0 ] || miss "router DRC violations $drc"
+  printf '%s standard cells after the flow %s, die %.0f um2, utilization %.0f%%\n' "$block" \
+    "$placed" "$die" "$(awk -v u="$utilization" 'BEGIN { print u * 100 }')"
 fi
-sed "s/^/$block /" "$reports/${stage}_timing.txt"
+
+# TIMING
+# synth times setup at WC and hold at BC on ideal clocks, and judges setup only, because hold
+# buffers go in after clock tree synthesis. pnr times and judges both checks at both corners.
+if [ "$stage" = pnr ]; then
+  checks="setup-WC setup-BC hold-WC hold-BC"
+  judged="$checks"
+else
+  checks="setup-WC hold-BC"
+  judged="setup-WC"
+fi
+timing=$(report "$reports/${stage}_timing.txt")
+declare -A seen=()
+clocks=""
+unrouted=""
+ports=""
+while IFS= read -r line; do
+  if [[ $line =~ ^([A-Za-z0-9_]+)\ +(setup|hold)\ +(WC|BC)\ +(-?[0-9]+\.[0-9])\ +(met|VIOLATED)\ +(.+)\ -\>\ (.+)$ ]]; then
+    clock=${BASH_REMATCH[1]}
+    check=${BASH_REMATCH[2]}-${BASH_REMATCH[3]}
+    slack=${BASH_REMATCH[4]}
+    [[ " $clocks " == *" $clock "* ]] || clocks="$clocks $clock"
+    seen[$clock/$check]=1
+    echo "$block $line"
+    if [[ $slack == -* ]]; then
+      if [[ " $judged " == *" $check "* ]]; then
+        miss "$clock $check slack $slack"
+      else
+        echo "$block $clock $check slack $slack is not judged before the clock tree"
+      fi
+    fi
+  elif [[ $line =~ ^([A-Za-z0-9_]+)\ +(setup|hold)\ +(WC|BC)\ +-\ +unconstrained\ *$ ]]; then
+    clock=${BASH_REMATCH[1]}
+    [[ " $clocks " == *" $clock "* ]] || clocks="$clocks $clock"
+    seen[$clock/${BASH_REMATCH[2]}-${BASH_REMATCH[3]}]=1
+    miss "$clock ${BASH_REMATCH[2]} ${BASH_REMATCH[3]} has no timed path"
+  elif [[ $line =~ ^unrouted\ nets\ ([0-9]+)$ ]]; then
+    unrouted=${BASH_REMATCH[1]}
+    echo "$block $line"
+  elif [[ $line =~ ^ports\ without\ minimum\ and\ maximum\ delay\ ([0-9]+)$ ]]; then
+    ports=${BASH_REMATCH[1]}
+    echo "$block $line"
+  else
+    unreadable "line '$line' in $timing"
+  fi
+done < "$timing"
+
+[[ " $clocks " == *" clk_i "* ]] || unreadable "no clk_i in $timing"
+for clock in $clocks; do
+  for check in $checks; do
+    [ -n "${seen[$clock/$check]:-}" ] || unreadable "no $clock $check in $timing"
+  done
+done
+[ -n "$ports" ] || unreadable "no port delay count in $timing"
+[ "$ports" = 0 ] || miss "$ports ports without minimum and maximum delay ($reports/${stage}_port_delays.txt)"
+if [ "$stage" = pnr ]; then
+  [ -n "$unrouted" ] || unreadable "no unrouted net count in $timing"
+  [ "$unrouted" = 0 ] || miss "unrouted nets $unrouted"
+fi
+
+# CONSTRAINT CHECK
+# The first stage of the event synchronizer is left untimed by the false path on event_i, so its
+# flops are the only unconstrained endpoints accepted.
+setup=$reports/${stage}_check_setup.txt
+test -f "$setup" || unreadable "missing report $setup"
+section=""
+while IFS= read -r line; do
+  if [[ $line =~ ^Warning:\ There\ (is|are)\ [0-9]+\ (.+)\.$ ]]; then
+    section=${BASH_REMATCH[2]}
+    [[ $section =~ ^unconstrained\ endpoints?$ ]] || miss "check_setup: ${line#Warning: }"
+  elif [[ $line =~ ^\ +[^\ ] && -n $section ]]; then
+    endpoint=${line#"${line%%[! ]*}"}
+    if [[ $section =~ ^unconstrained\ endpoints?$ ]]; then
+      [[ $endpoint =~ (^|\.)u_event_sync\.meta_q\[[0-9]+\] ]] ||
+        miss "unconstrained endpoint $endpoint"
+    fi
+  else
+    unreadable "line '$line' in $setup"
+  fi
+done < "$setup"
+
+echo "$block $stage: $misses misses"
+[ "$misses" = 0 ] || exit 1

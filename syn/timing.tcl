@@ -42,6 +42,46 @@ foreach clock [get_clocks *] {
   }
 }
 
+# PORT DELAYS
+# Every data port must carry both a minimum and a maximum delay. They are read back from the
+# constraints as loaded, where write_sdc gives each port and bound its own line.
+set constraints $::env(REPORTS_DIR)/${stage}_constraints.sdc
+write_sdc -no_timestamp $constraints
+set bounds [dict create]
+set in [open $constraints]
+while {[gets $in line] >= 0} {
+  if {[regexp {^set_(input|output)_delay \S+ .*-(min|max) .*\[get_ports \{(.+)\}\]$} $line \
+      match direction bound port]} {
+    dict set bounds $direction $port $bound 1
+  }
+}
+close $in
+
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set missing [open $::env(REPORTS_DIR)/${stage}_port_delays.txt w]
+set unbounded 0
+foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name in $clock_sources} {
+      continue
+    }
+    foreach bound {min max} {
+      if {![dict exists $bounds $direction $name $bound]} {
+        puts $missing "$direction $name has no $bound delay"
+        incr unbounded
+      }
+    }
+  }
+}
+close $missing
+puts $summary "ports without minimum and maximum delay $unbounded"
+
 # ROUTING
 if {$stage eq "pnr"} {
   set unrouted 0

@@ -1,0 +1,6 @@
+// top: nen_code_ram
+rtl/nen_pkg.sv
+rtl/common/nen_arb_rr.sv
+rtl/common/nen_ram_pkg.sv
+rtl/common/nen_ram_sp.sv
+rtl/code/nen_code_ram.sv
