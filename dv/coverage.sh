@@ -2,39 +2,80 @@
 set -uo pipefail
 
 exclusions=dv/coverage_exclude.txt
+known=dv/known_failures.txt
 target=90
 
-# Unit tests are the Verilator testbenches whose build does not reach rtl/nen_top.f.
-reaches_top() {
-  local list
-  for list in $(awk '$1 == "-f" { print $2 }' "$1"); do
-    [[ $list == rtl/nen_top.f ]] && return 0
-    reaches_top "$list" && return 0
-  done
-  return 1
-}
-
+# Every Verilator testbench, unit and top level, that builds RTL beyond the packages. The test.py
+# benches build their own models without coverage.
 tests() {
   local list
   for list in dv/tb/*/tb.f; do
-    reaches_top "$list" || basename "$(dirname "$list")"
+    [[ -n $(files "$list" | grep '^rtl/.*\.sv$' | grep -v '_pkg\.sv$') ]] && basename "$(dirname "$list")"
+  done
+}
+
+# The files of a build list: the list, every file named on its lines, the lists under -f and the
+# files of every +incdir folder
+files() {
+  local line word
+  echo "$1"
+  while IFS= read -r line || [[ -n $line ]]; do
+    read -r -a word <<<"${line%%//*}"
+    ((${#word[@]} > 0)) || continue
+    if [[ ${word[0]} == -f && -f ${word[1]:-} ]]; then
+      files "${word[1]}"
+    elif [[ ${word[0]} == +incdir+* ]]; then
+      find "${word[0]#+incdir+}" -maxdepth 1 -type f
+    elif [[ ${word[0]} != [-+]* && -f ${word[0]} ]]; then
+      echo "${word[0]}"
+    fi
+  done <"$1"
+}
+
+known_failure() {
+  awk -v n="$1" '$1 == n { found = 1 } END { exit !found }' "$known" 2>/dev/null
+}
+
+# Tests of the last make test without a result, passed without data, or older than a file of
+# their build or their plusargs. A current failure is not run again.
+stale() {
+  local dir=$1 name outcome sources
+  shift
+  for name in "$@"; do
+    outcome=
+    read -r outcome _ 2>/dev/null <"$dir/$name.result"
+    if [[ -z $outcome || ($outcome == PASS && ! -s $dir/$name.dat) ]]; then
+      echo "$name"
+      continue
+    fi
+    sources=$(files "dv/tb/$name/tb.f" | sort -u)
+    [[ -f dv/tb/$name/plusargs ]] && sources+=$'\n'dv/tb/$name/plusargs
+    sources+=$'\n'$(sed -n 's|/[^/]*\.c$||p' <<<"$sources" | sort -u | xargs -r -I{} find {} -maxdepth 1 -name '*.h')
+    if [[ -n $(find $sources -maxdepth 0 -newer "$dir/$name.result" -print -quit) ]]; then
+      echo "$name"
+    fi
   done
 }
 
 report() {
-  local dir=$1 out=$1/report status=0 name data=()
-  shift
+  local dir=$1 out=$2 status=0 name outcome data=()
+  shift 2
   rm -rf "$out"
   mkdir -p "$out"
   for name in "$@"; do
-    if [[ -s $dir/tests/$name.dat ]]; then
-      data+=("$dir/tests/$name.dat")
+    outcome=
+    read -r outcome _ 2>/dev/null <"$dir/$name.result"
+    if [[ -s $dir/$name.dat ]]; then
+      data+=("$dir/$name.dat")
+    elif [[ -n $outcome && $outcome != PASS ]] && known_failure "$name"; then
+      echo "coverage: no data from $name, a known failure"
     else
       echo "coverage: no data from $name"
       status=1
     fi
   done
   ((${#data[@]} > 0)) && verilator_coverage --write "$out/all.dat" "${data[@]}" || return 1
+  echo "coverage: data of ${#data[@]} of $# tests merged"
 
   # Points of rtl/ that no exclusion names, merged over instances
   awk -v exclusions="$exclusions" '
@@ -112,7 +153,7 @@ report() {
         }
       }
       exit bad
-    }' "$out/all.dat" >"$out/points.dat" || return 1
+    }' "$out/all.dat" >"$out/points.dat" || status=1
   verilator_coverage --write "$out/rtl.dat" "$out/points.dat" || return 1
 
   # Per-file table, worst first
@@ -164,11 +205,64 @@ report() {
     }
     END { exit !(found["line"] && found["branch"]) || low }' "$out/summary.txt" || status=1
   echo "annotated sources in $out/annotate"
+
+  # Cover points of rtl/ and dv/cover/, hits summed over instances, with the tests that hit each
+  for name in "${data[@]}"; do
+    awk -v test="$(basename "$name" .dat)" '
+      /^C / {
+        n = split($0, part, "\001")
+        for (i = 2; i <= n; i++) {
+          split(part[i], pair, "\002")
+          key[pair[1]] = pair[2]
+        }
+        if (key["t"] == "user" && key["f"] ~ /^(rtl|dv\/cover)\//) hits[key["o"] " " key["f"] ":" key["l"]] += $NF
+      }
+      END { for (point in hits) print point, test, hits[point] }' "$name"
+  done >"$out/cover_tests.txt"
+  if [[ ! -s $out/cover_tests.txt ]]; then
+    echo "coverage: no cover points in the data"
+    return 1
+  fi
+  # every labelled cover statement of rtl/ and dv/cover/ must be in the data
+  grep -rhoE --include='*.sv' '^[[:space:]]*Cover[A-Za-z0-9_]*[[:space:]]*:' rtl dv/cover | tr -d ' :' | sort -u |
+    while read -r name; do
+      awk -v n="$name" '$1 == n { found = 1 } END { exit !found }' "$out/cover_tests.txt" ||
+        echo "$name - - 0" >>"$out/cover_tests.txt"
+    done
+  printf '\n%-28s %-36s %9s  %s\n' "Cover point" "Where" "Hits" "Tests that hit it"
+  awk -v known="$known" '
+    BEGIN {
+      while ((getline entry < known) > 0) {
+        split(entry, field, " ")
+        reason[field[1]] = substr(entry, length(field[1]) + 2)
+      }
+    }
+    {
+      point = $1 " " $2
+      total[point] += $4
+      if ($4 > 0) tests[point] = tests[point] (tests[point] == "" ? "" : ", ") $3 " " $4
+    }
+    END {
+      for (point in total) {
+        split(point, field, " ")
+        line = sprintf("%-28s %-36s %9d  %s", field[1], field[2] == "-" ? "not in the data" : field[2],
+          total[point], tests[point])
+        if (total[point] == 0 && field[1] in reason) line = line "never hit, known issue: " reason[field[1]]
+        else if (total[point] == 0) line = line "NEVER HIT"
+        print line
+      }
+    }' "$out/cover_tests.txt" | LC_ALL=C sort -b -k2,2 -k1,1 >"$out/cover.txt"
+  cat "$out/cover.txt"
+  if grep -q "NEVER HIT$" "$out/cover.txt"; then
+    echo "coverage: cover points never hit and not listed in $known"
+    status=1
+  fi
   return $status
 }
 
 case ${1:-} in
   tests) tests ;;
+  stale) shift; stale "$@" ;;
   report) shift; report "$@" ;;
-  *) echo "usage: $0 tests | report DIR TEST..." >&2; exit 2 ;;
+  *) echo "usage: $0 tests | stale DATA_DIR TEST... | report DATA_DIR REPORT_DIR TEST..." >&2; exit 2 ;;
 esac

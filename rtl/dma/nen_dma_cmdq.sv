@@ -689,6 +689,10 @@ module nen_dma_cmdq
     SlotReleased :
     assert property (@(posedge clk_i) disable iff (!rst_ni) slot_release[c] |-> slots_q[c] != '0);
   end
+
+  // COVER POINTS
+  CoverQueueFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push_done_o && !push_ok_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

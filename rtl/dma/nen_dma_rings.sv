@@ -681,6 +681,14 @@ module nen_dma_rings
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(slot_ptr_t'(issue_slot_q[r] - head_q[r])) <= 32'(slot_ptr_t'(tail_q[r] - head_q[r])));
   end
+
+  // COVER POINTS
+  CoverRingFull :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      take && state_q[take_ring] == RingRunning && !halting[take_ring] && host_full[take_ring]);
+
+  CoverErrorResponse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_fire && !b_okay);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -404,6 +404,17 @@ module nen_epoch
         latch_i[l]
     ));
   end
+
+  // COVER POINTS
+  CoverLatchOverflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_q && in_q.kind == LatchPresent && in_q.flags.overflow);
+
+  CoverBand0ResetEpochOpen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) time_lost_i[0] && open_q != '0);
+
+  CoverBand1ResetEpochOpen :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) time_lost_i[Bands-1] && open_q != '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

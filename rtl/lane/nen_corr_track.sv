@@ -399,6 +399,27 @@ module nen_corr_track
 
   NoSlotAfterLoad :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !slot_valid_i);
+
+  // COVER POINTS
+  logic taken_q;  // a sample of the running pass has been accumulated
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+    end else if (advance_i) begin
+      taken_q <= !load_i && (taken_q || (sample_slot && !fix_q && valid_a));
+    end
+  end
+
+  CoverScalarToVector :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && !load_i && !fix_q && move_slot && taken_q && mode_q == ModeScalar &&
+      slot_i.mode == ModeVector);
+
+  CoverWrapDumpLatch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      advance_i && !load_i && !fix_q && sample_slot && epoch_valid_q &&
+      ((dump_a && slot_i.epoch_a) || (dump_b && slot_i.epoch_b)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -25,7 +25,9 @@ module nen_lock_regs
   localparam int unsigned AddrWidth = 16;
   localparam int unsigned MapWords = (Channels + 31) / 32;
   localparam int unsigned ChannelIndexWidth = $clog2(Channels);
-  localparam int unsigned WordIndexWidth = (MapWords > 1) ? $clog2(MapWords) : 1;
+  localparam int unsigned WordIndexWidth = (MapWords > 4) ? $clog2(
+      MapWords
+  ) : 2;  // epoch words too
   localparam int unsigned MapWidth = MapWords * 32;
 
   // OFFSETS
@@ -160,8 +162,15 @@ module nen_lock_regs
   logic [MapWidth-1:0] enable_map;
   logic [MapWidth-1:0] readonly_map;
   logic [6:0] channel_offset;  // 128 words per page
+  logic [MapWidth-1:0] word_mask;
+  logic [MapWidth-1:0] word_data;
 
   assign channel_offset = reg_addr[8:2];
+
+  // Map words are written through whole-width masks, because Verilator runs out of memory on a
+  // variable part-select on the left when the map is a single word.
+  assign word_mask = MapWidth'(32'hFFFF_FFFF) << (32 * word);
+  assign word_data = MapWidth'(reg_wdata) << (32 * word);
 
   always_comb begin
     access = AccessNone;
@@ -339,9 +348,9 @@ module nen_lock_regs
         AccessIntEnable: epoch_enable_q <= reg_wdata[0];
         AccessMapEnable: begin
           case (group)
-            2'd0: loss_enable_q[32*word+:32] <= reg_wdata & channel_mask[32*word+:32];
-            2'd1: sync_enable_q[32*word+:32] <= reg_wdata & channel_mask[32*word+:32];
-            default: slip_enable_q[32*word+:32] <= reg_wdata & channel_mask[32*word+:32];
+            2'd0: loss_enable_q <= (loss_enable_q & ~word_mask) | (word_data & channel_mask);
+            2'd1: sync_enable_q <= (sync_enable_q & ~word_mask) | (word_data & channel_mask);
+            default: slip_enable_q <= (slip_enable_q & ~word_mask) | (word_data & channel_mask);
           endcase
         end
         AccessLockThreshold: begin
@@ -413,7 +422,7 @@ module nen_lock_regs
   // A source firing in the cycle of its clear wins.
   always_comb begin
     clear = '0;
-    if (do_write && access == AccessMapStatus) clear[32*word+:32] = reg_wdata;
+    if (do_write && access == AccessMapStatus) clear = word_data;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

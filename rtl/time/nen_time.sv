@@ -655,6 +655,23 @@ module nen_time
 
   CommitKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(commit_i));
+
+  // COVER POINTS
+  // A PPS edge of a one-second period after the time base was steered on its way to that edge.
+  localparam logic [PpsPeriodWidth-1:0] OneSecond = PpsPeriodWidth'(64'd48_000_000 << SegWidth);
+  logic steered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steered_q <= 1'b0;
+    end else begin
+      steered_q <= (steered_q && !pps_edge_q && !commit_i.pps) || commit_i.rate || commit_i.phase;
+    end
+  end
+
+  CoverSteerAcrossSecond :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      pps_edge_q && steered_q && pps_enable_q && period_q == OneSecond);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
