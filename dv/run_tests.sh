@@ -5,8 +5,11 @@ build=${BUILD:-build}/tests
 seed=${SEED:-1}
 limit=${TEST_TIMEOUT:-1800}
 build_jobs=${BUILD_JOBS:-2}
+top_build_jobs=${TOP_BUILD_JOBS:-$build_jobs}  # the shared top-level build, the longest of a run
 verilator=${VERILATOR:-verilator}
-coverage=${COVERAGE:-}
+# Tests build with line, branch and cover-point coverage and write <name>.dat beside the log, so make
+# coverage needs no builds of its own. COVERAGE=0 builds without.
+coverage=${COVERAGE:-1}
 
 # tb.f with every line "-f file" replaced by that file's lines
 expand() {
@@ -37,12 +40,19 @@ build_name() {
 
 run_one() {
   local name=$1 dir=dv/tb/$1 log=$build/$1.log result=$build/$1.result
-  local status start model plusargs=()
+  local status start model jobs plusargs=() coverage_args=() data_args=()
   mkdir -p "$build"
+  rm -f "$build/$name.dat"
+  if [[ $coverage != 0 ]]; then
+    coverage_args=(--coverage-line --coverage-user)
+    data_args=(+verilator+coverage+file+"$build/$name.dat")
+  fi
   start=$(date +%s)
   (
     if [[ -f $dir/tb.f ]]; then
       model=$(build_name "$name")
+      jobs=$build_jobs
+      grep -q 'dv/tb/top_env/top.f' "dv/tb/$model/tb.f" && jobs=$top_build_jobs
       [[ -f $dir/plusargs ]] && read -r -d '' -a plusargs <"$dir/plusargs"
       echo "build $model ${plusargs[*]}"
 
@@ -52,10 +62,10 @@ run_one() {
       # costs about a tenth in run time.
       flock "$build/$model.lock" "$verilator" --binary --timing --assert -Wall -Wno-fatal \
         --x-initial unique --x-assign unique -O2 --timescale 1ns/1ps \
-        --build-jobs "$build_jobs" -MAKEFLAGS OPT_FAST=-O1 -Mdir "$build/$model" -o "V$model" \
-        ${coverage:+--coverage-line} -f "dv/tb/$model/tb.f" || exit 10
+        --build-jobs "$jobs" -MAKEFLAGS OPT_FAST=-O1 -Mdir "$build/$model" -o "V$model" \
+        "${coverage_args[@]}" -f "dv/tb/$model/tb.f" || exit 10
       timeout "$limit" "$build/$model/V$model" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-        "${plusargs[@]}" ${coverage:+"+verilator+coverage+file+$build/$name.dat"}
+        "${plusargs[@]}" "${data_args[@]}"
     elif [[ -f $dir/test.py ]]; then
       timeout "$limit" python3 "$dir/test.py"
     else
@@ -102,5 +112,6 @@ summary() {
 case ${1:-} in
   run) run_one "$2" ;;
   summary) shift; summary "$@" ;;
-  *) echo "usage: $0 run NAME | summary NAME..." >&2; exit 2 ;;
+  build) build_name "$2" ;;
+  *) echo "usage: $0 run NAME | summary NAME... | build NAME" >&2; exit 2 ;;
 esac

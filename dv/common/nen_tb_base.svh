@@ -1,4 +1,4 @@
-// Clock, reset, cycle count, watchdog and seed of a unit testbench, included in its module.
+// Clock, reset, cycle count, watchdog and seed of a testbench, included in its module.
 // The module sets TbHalfPeriod (in its own time unit) and TbWatchdogCycles before the include,
 // and defines NEN_TB_LOOP_DPI first to import the loop reference model.
 
@@ -7,12 +7,13 @@
   logic rst_n = 1'b1;
   longint unsigned cycle = 0;
   longint unsigned watchdog_start = 0;  // a testbench of several scenarios moves it forward
+  longint unsigned watchdog_cycles = TbWatchdogCycles;  // or sets its own limit
 
   always #(TbHalfPeriod) clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle - watchdog_start > TbWatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
+    if (cycle - watchdog_start > watchdog_cycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
   // RESET

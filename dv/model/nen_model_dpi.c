@@ -23,6 +23,7 @@ typedef struct {
   nen_fe_t fe;
   nen_fe_out_t *out;
   int head, count, cap;
+  nen_block_flags_t block;  /* flags of the ring block being filled */
 } dpi_fe_t;
 
 static nen_code_ram_t code_ram;
@@ -361,7 +362,12 @@ void *nen_model_fe_new(void) {
   return d;
 }
 
-void nen_model_fe_reset(void *h, int band_reset) { nen_fe_reset(&((dpi_fe_t *)h)->fe, band_reset); }
+/* The flags gathered for an unfinished ring block are dropped with the reset. */
+void nen_model_fe_reset(void *h, int band_reset) {
+  dpi_fe_t *d = (dpi_fe_t *)h;
+  nen_fe_reset(&d->fe, band_reset);
+  memset(&d->block, 0, sizeof(d->block));
+}
 
 void nen_model_fe_commit(void *h, int dc_enable, int dc_shift, int blank_enable, int blank_threshold,
                          int blank_hold, int notch0_enable, int notch0_pole, int notch0_step, int notch1_enable,
@@ -402,6 +408,38 @@ int nen_model_fe_entry(void *h, long long index, int valid, int i, int q) {
   dpi_fe_t *d = (dpi_fe_t *)h;
   nen_fe_entry(&d->fe, (uint64_t)index, valid, i, q, keep_fe, d);
   return d->count;
+}
+
+typedef struct {
+  dpi_fe_t *fe;
+  nen_ring_t *ring;
+  int written;
+} dpi_feed_t;
+
+static void feed_ring(void *user, const nen_fe_out_t *o) {
+  dpi_feed_t *f = (dpi_feed_t *)user;
+  nen_block_flags_t *block = &f->fe->block;
+  nen_ring_write(f->ring, o->index, o->sample);
+  block->gap |= (unsigned)o->gap;
+  block->overflow |= (unsigned)o->overflow;
+  block->blanked |= (unsigned)o->blanked;
+  if (o->index % NEN_BLOCK_SAMPLES == NEN_BLOCK_SAMPLES - 1) {
+    block->band_gen = f->fe->fe.status.band_gen;
+    nen_ring_set_flags(f->ring, o->index / NEN_BLOCK_SAMPLES, block);
+    memset(block, 0, sizeof(*block));
+  }
+  f->written++;
+}
+
+/* One entry through the front end straight into a ring model. Each block's flags are gathered here and set in
+   the ring with its last sample, carrying the front end's band generation. Returns the ring samples written. */
+int nen_model_fe_feed(void *h, void *ring, long long index, int valid, int i, int q) {
+  dpi_feed_t f;
+  f.fe = (dpi_fe_t *)h;
+  f.ring = (nen_ring_t *)ring;
+  f.written = 0;
+  nen_fe_entry(&f.fe->fe, (uint64_t)index, valid, i, q, feed_ring, &f);
+  return f.written;
 }
 
 /* pops one ring sample; flags bit 0 gap, 1 overflow, 2 blanked, 3 flush */

@@ -75,6 +75,8 @@ package nen_model_dpi;
   import "DPI-C" function int nen_model_fe_pop(input chandle h, output longint index, output byte unsigned sample,
                                                output int flags);
   import "DPI-C" function longint nen_model_fe_status(input chandle h, input int field);
+  import "DPI-C" function int nen_model_fe_feed(input chandle h, input chandle ring, input longint index,
+                                                input int valid, input int i, input int q);
 
   // LOOP ENGINE
   import "DPI-C" function chandle nen_model_loop_new();

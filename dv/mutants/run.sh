@@ -5,7 +5,7 @@ table=${MUTANT_TABLE:-doc/mutants.rst}
 units=${MUTANT_UNITS:-}
 out=${BUILD:-build}/mutants
 jobs=${JOBS:-$(nproc)}
-export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900} BUILD_JOBS=1
+export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900} BUILD_JOBS=1 COVERAGE=0
 
 rows=$(python3 dv/mutants/mutate.py rows "$table" |
   awk -F'\t' -v units=" $units " -v ids=" $* " \

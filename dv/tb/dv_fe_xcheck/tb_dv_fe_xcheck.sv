@@ -6,77 +6,13 @@ module tb_dv_fe_xcheck;
   import nen_pkg::*;
   import nen_model_dpi::*;
 
-  localparam longint WatchdogCycles = 3_000_000;
+  localparam real FeRfPpm = 100.0;
+  localparam int unsigned FeRfSeed = 13;
+  localparam longint FeWatchdogCycles = 3_000_000;
   localparam string Band = {"--seed 31 --ca prn=4,cn0=50,dopp=900 --cw freq=2.2e6,jn=12 ",
                             "--pulse freq=0,phase=0.125,jn=25,period=2e-4,width=4e-6,start=1e-5"};
 
-  logic clk = 1'b0;
-  logic rst_n;
-  longint cycle;
-
-  always #(1302.083ps) clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  logic        sample_clk;
-  logic        sample_rst_n;
-  logic        rf_valid;
-  sample_t     rf_sample;
-  fe_cfg_t     cfg;
-  logic        cfg_commit;
-  logic        discontinuity_clear;
-  logic        out_valid;
-  fe_sample_t  out;
-  band_gen_t   band_gen;
-  logic        ring_flush;
-  logic        time_lost;
-  fe_status_t  status;
-
-  nen_rf_driver #(
-      .PPM (100.0),
-      .SEED(13)
-  ) u_rf (
-      .clk_o   (sample_clk),
-      .rst_no  (sample_rst_n),
-      .valid_o (rf_valid),
-      .sample_o(rf_sample)
-  );
-
-  nen_fe #(
-      .CFG(NEN_CFG_DEFAULT)
-  ) u_dut (
-      .sample_clk_i         (sample_clk),
-      .sample_rst_ni        (sample_rst_n),
-      .rf_valid_i           (rf_valid),
-      .rf_i_i               (rf_sample.i),
-      .rf_q_i               (rf_sample.q),
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cfg_i                (cfg),
-      .cfg_commit_i         (cfg_commit),
-      .discontinuity_clear_i(discontinuity_clear),
-      .out_valid_o          (out_valid),
-      .out_o                (out),
-      .band_gen_o           (band_gen),
-      .ring_flush_o         (ring_flush),
-      .time_lost_o          (time_lost),
-      .status_o             (status)
-  );
-
-  // ==========================================================================
-  // CHECKS
-  // ==========================================================================
-
-  int unsigned checks;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
-  endfunction
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog");
-  end
+  `include "dv/common/nen_fe_bench.svh"
 
   // The model takes the entries the driver produced, in index order, and each ring sample is compared with it as
   // it leaves the front end. Entries that arrive while the core side is still in reset are dropped, so after a reset

@@ -128,7 +128,6 @@ module tb_dv_loop_closure;
     chandle loop = nen_model_loop_new();
     chandle model[Channels];
     fe_cfg_t fe_cfg = '0;
-    block_flags_t flags_now = '0;
     longint first = StartBlock * 512;
     longint last = first + longint'(RunTime * SampleRate);
     longint index = 0;
@@ -171,29 +170,13 @@ module tb_dv_loop_closure;
     // CHAIN
     while (index < last + RunAhead) begin
       longint upto = index + ChainStep;
-      longint popped;
       longint n;
       real t;
-      byte unsigned sample;
-      int fe_flags;
       @(posedge clk);
 
       for (; index < upto; index++) begin
         byte unsigned s = nen_gen_dpi_next(gen);
-        void'(nen_model_fe_entry(fe, index, 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
-        while (nen_model_fe_pop(
-            fe, popped, sample, fe_flags
-        ) != 0) begin
-          nen_model_ring_write(ring, popped, sample);
-          flags_now.gap |= fe_flags[0];
-          flags_now.overflow |= fe_flags[1];
-          flags_now.blanked |= fe_flags[2];
-          if (popped % 512 == 511) begin
-            nen_model_ring_flags(ring, popped / 512, int'(flags_now.gap), int'(flags_now.overflow),
-                                 0, int'(flags_now.blanked), 0);
-            flags_now = '0;
-          end
-        end
+        void'(nen_model_fe_feed(fe, ring, index, 1, int'(signed'(s[3:0])), int'(signed'(s[7:4]))));
       end
 
       for (int k = 0; k < Channels; k++) begin

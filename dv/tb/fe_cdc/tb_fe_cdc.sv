@@ -3,81 +3,19 @@ module tb_fe_cdc;
 
   import nen_pkg::*;
 
-  localparam real CoreHalfPs = 1.0e12 / 384.0e6 / 2.0;
+  localparam real FeRfPpm = 100.0;
+  localparam int unsigned FeRfSeed = 11;
+  localparam longint FeWatchdogCycles = 2_000_000;
   localparam longint unsigned SamplesPerRun = 40000;
   localparam string GenArgs = "--seed 4 --no-agc --gain 3.0";
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic sample_clk;
-  logic sample_rst_n;
-  logic rf_valid;
-  sample_t rf_sample;
-  fe_cfg_t cfg;
-  logic out_valid;
-  fe_sample_t out;
-  band_gen_t band_gen;
-  logic ring_flush;
-  logic time_lost;
-  fe_status_t status;
+`define NEN_FE_MONITOR
+  `include "dv/common/nen_fe_bench.svh"
 
-  always #(CoreHalfPs * 1ps) clk = ~clk;
-
-  nen_rf_driver #(
-      .PPM (100.0),
-      .SEED(11)
-  ) u_rf (
-      .clk_o   (sample_clk),
-      .rst_no  (sample_rst_n),
-      .valid_o (rf_valid),
-      .sample_o(rf_sample)
-  );
-
-  nen_fe dut (
-      .sample_clk_i         (sample_clk),
-      .sample_rst_ni        (sample_rst_n),
-      .rf_valid_i           (rf_valid),
-      .rf_i_i               (rf_sample.i),
-      .rf_q_i               (rf_sample.q),
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cfg_i                (cfg),
-      .cfg_commit_i         (1'b0),
-      .discontinuity_clear_i(1'b0),
-      .out_valid_o          (out_valid),
-      .out_o                (out),
-      .band_gen_o           (band_gen),
-      .ring_flush_o         (ring_flush),
-      .time_lost_o          (time_lost),
-      .status_o             (status)
-  );
-
-  fe_monitor u_monitor (
-      .sample_clk_i (sample_clk),
-      .sample_rst_ni(sample_rst_n),
-      .rf_valid_i   (rf_valid),
-      .rf_sample_i  (rf_sample),
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .out_valid_i  (out_valid),
-      .out_i        (out),
-      .ring_flush_i (ring_flush)
-  );
-
-  // CHECKS
-  int unsigned checks;
-  longint cycles;
   longint pops;
   int unsigned max_occupancy;
 
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "%s", what);
-  endfunction
-
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > 64'd2_000_000) $fatal(1, "watchdog");
     if (rst_n) begin
       check(!time_lost, "time lost without a band reset");
       if (dut.fifo_pop) pops++;
@@ -95,24 +33,15 @@ module tb_fe_cdc;
     if (32'(used) > max_occupancy) max_occupancy = 32'(used);
   end
 
-  task automatic run_and_check(real ppm, longint unsigned samples);
-    longint unsigned start;
+  task automatic run_and_check(real ppm, longint unsigned count);
     u_rf.set_ppm(ppm);
-    start = u_monitor.edge_index;
-    wait (u_monitor.edge_index >= start + samples);
-    $display("ppm %.0f: %0d samples, %0d outputs so far, %0d FIFO pops", ppm, samples,
+    samples(count);
+    $display("ppm %.0f: %0d samples, %0d outputs so far, %0d FIFO pops", ppm, count,
              u_monitor.outputs, pops);
   endtask
 
   initial begin
-    cfg = '0;
-    cfg.gain = 8'd32;
-    if (u_rf.use_generator(GenArgs) != 0) $fatal(1, "generator arguments");
-    u_rf.set_gap_permille(5);
-
-    repeat (7) @(posedge clk);
-    rst_n = 1'b1;
-    u_rf.release_reset();
+    fe_start(GenArgs, 5, 7);
 
     run_and_check(100.0, SamplesPerRun);
     run_and_check(-100.0, SamplesPerRun);

@@ -5,7 +5,9 @@ module tb_fe_dsp;
 
   import nen_model_dpi::*;
 
-  localparam real CoreHalfPs = 1.0e12 / 384.0e6 / 2.0;
+  localparam real FeRfPpm = 100.0;
+  localparam int unsigned FeRfSeed = 3;
+  localparam longint FeWatchdogCycles = 2_000_000;
   localparam longint Samples = 60000;
   localparam string GenArgs = {
     "--seed 21 --no-agc --gain 1.0 --ca prn=7,cn0=48,dopp=1500 ",
@@ -14,66 +16,7 @@ module tb_fe_dsp;
   };
   localparam real CwHz[2] = '{3.1e6, -7.3e6};
 
-  // CLOCKS AND DUT
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic sample_clk;
-  logic sample_rst_n;
-  logic rf_valid;
-  sample_t rf_sample;
-  fe_cfg_t cfg;
-  logic cfg_commit = 1'b0;
-  logic out_valid;
-  fe_sample_t out;
-  band_gen_t band_gen;
-  logic ring_flush;
-  logic time_lost;
-  fe_status_t status;
-
-  always #(CoreHalfPs * 1ps) clk = ~clk;
-
-  nen_rf_driver #(
-      .PPM (100.0),
-      .SEED(3)
-  ) u_rf (
-      .clk_o   (sample_clk),
-      .rst_no  (sample_rst_n),
-      .valid_o (rf_valid),
-      .sample_o(rf_sample)
-  );
-
-  nen_fe dut (
-      .sample_clk_i         (sample_clk),
-      .sample_rst_ni        (sample_rst_n),
-      .rf_valid_i           (rf_valid),
-      .rf_i_i               (rf_sample.i),
-      .rf_q_i               (rf_sample.q),
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cfg_i                (cfg),
-      .cfg_commit_i         (cfg_commit),
-      .discontinuity_clear_i(1'b0),
-      .out_valid_o          (out_valid),
-      .out_o                (out),
-      .band_gen_o           (band_gen),
-      .ring_flush_o         (ring_flush),
-      .time_lost_o          (time_lost),
-      .status_o             (status)
-  );
-
-  // CHECKS
-  int unsigned checks;
-  longint cycles;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "%s", what);
-  endfunction
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > 64'd2_000_000) $fatal(1, "watchdog");
-  end
+  `include "dv/common/nen_fe_bench.svh"
 
   // SETTINGS LOG
   // Each adoption is recorded with the index the front end reports, and committed to the model

@@ -25,14 +25,13 @@ module tb_fe_notch;
   import "DPI-C" function longint notch_model_weight(input int rail);
   import "DPI-C" function int notch_model_converged();
 
-  localparam longint unsigned WatchdogCycles = 64'd40_000_000;
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 64'd40_000_000;
   localparam int unsigned Window = 4096;
   localparam real TwoPi = 2.0 * 3.141592653589793;
   localparam int unsigned StepValues = 1 << FeStepShiftWidth;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  `include "dv/common/nen_tb_base.svh"
 
   // DUT
   logic in_valid = 1'b0;
@@ -57,13 +56,7 @@ module tb_fe_notch;
       .converged_o(converged)
   );
 
-  longint unsigned cycles = 0;
   longint unsigned checks = 0;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -320,9 +313,8 @@ module tb_fe_notch;
 
   initial begin
     longint length;
-    $urandom(11);
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    tb_seed(11);
+    tb_reset(0, 3, 1);
     repeat (2) @(negedge clk);
 
     // every step setting at the usual pole radius
@@ -346,7 +338,7 @@ module tb_fe_notch;
       noise_run(p, 0, 8 * Window, 430 + p);
     end
 
-    $display("fe_notch: %0d checks, %0d cycles", checks, cycles);
+    $display("fe_notch: %0d checks, %0d cycles", checks, cycle);
     if (checks < 100000) $fatal(1, "too few checks: %0d", checks);
     $display("PASS");
     $finish;

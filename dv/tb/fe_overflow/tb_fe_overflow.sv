@@ -3,8 +3,10 @@ module tb_fe_overflow;
 
   import nen_pkg::*;
 
-  localparam real CoreHalfPs = 1.0e12 / 384.0e6 / 2.0;
   localparam real Ppm = 100.0;
+  localparam real FeRfPpm = Ppm;
+  localparam int unsigned FeRfSeed = 17;
+  localparam longint FeWatchdogCycles = 2_000_000;
   localparam string GenArgs = "--seed 6 --no-agc --gain 3.0";
   localparam longint unsigned BurstEdges = 80;
   localparam longint unsigned SettleSamples = 3000;
@@ -13,77 +15,10 @@ module tb_fe_overflow;
   localparam int unsigned EntriesInHand = 10;  // FIFO, sequencer and one written at the burst end
   localparam longint unsigned SyncSamples = 3;  // read pointer crossing into the sample domain
 
-  logic clk = 1'b0;
-  logic clk_run = 1'b1;
-  logic rst_n = 1'b0;
-  logic sample_clk;
-  logic sample_rst_n;
-  logic rf_valid;
-  sample_t rf_sample;
-  fe_cfg_t cfg;
-  logic out_valid;
-  fe_sample_t out;
-  band_gen_t band_gen;
-  logic ring_flush;
-  logic time_lost;
-  fe_status_t status;
-
-  // The core clock can be stopped to hold off the read side.
-  always #(CoreHalfPs * 1ps) if (clk_run || clk) clk = ~clk;
-
-  nen_rf_driver #(
-      .PPM (Ppm),
-      .SEED(17)
-  ) u_rf (
-      .clk_o   (sample_clk),
-      .rst_no  (sample_rst_n),
-      .valid_o (rf_valid),
-      .sample_o(rf_sample)
-  );
-
-  nen_fe dut (
-      .sample_clk_i         (sample_clk),
-      .sample_rst_ni        (sample_rst_n),
-      .rf_valid_i           (rf_valid),
-      .rf_i_i               (rf_sample.i),
-      .rf_q_i               (rf_sample.q),
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cfg_i                (cfg),
-      .cfg_commit_i         (1'b0),
-      .discontinuity_clear_i(1'b0),
-      .out_valid_o          (out_valid),
-      .out_o                (out),
-      .band_gen_o           (band_gen),
-      .ring_flush_o         (ring_flush),
-      .time_lost_o          (time_lost),
-      .status_o             (status)
-  );
-
-  fe_monitor u_monitor (
-      .sample_clk_i (sample_clk),
-      .sample_rst_ni(sample_rst_n),
-      .rf_valid_i   (rf_valid),
-      .rf_sample_i  (rf_sample),
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .out_valid_i  (out_valid),
-      .out_i        (out),
-      .ring_flush_i (ring_flush)
-  );
-
-  // CHECKS
-  int unsigned checks;
-  longint cycles;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "%s", what);
-  endfunction
+`define NEN_FE_MONITOR
+  `include "dv/common/nen_fe_bench.svh"
 
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > 64'd2_000_000) $fatal(1, "watchdog");
     if (rst_n) begin
       check(!time_lost && !dut.seq_restart, "time lost or restart without a reset");
     end
@@ -122,12 +57,6 @@ module tb_fe_overflow;
       end
     end
   end
-
-  task automatic samples(longint unsigned count);
-    longint unsigned start;
-    start = u_monitor.edge_index;
-    wait (u_monitor.edge_index >= start + count);
-  endtask
 
   // After the burst the sequencer spends at most four cycles per index against the sample
   // period, so the backlog it holds at the burst end is gone within a known number of samples.
@@ -188,14 +117,7 @@ module tb_fe_overflow;
   endtask
 
   initial begin
-    cfg = '0;
-    cfg.gain = 8'd32;
-    if (u_rf.use_generator(GenArgs) != 0) $fatal(1, "generator arguments");
-    u_rf.set_gap_permille(5);
-
-    repeat (7) @(posedge clk);
-    rst_n = 1'b1;
-    u_rf.release_reset();
+    fe_start(GenArgs, 5, 7);
     samples(2000);
 
     burst(4.0, BurstEdges);

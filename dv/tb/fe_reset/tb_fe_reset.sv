@@ -3,95 +3,23 @@ module tb_fe_reset;
 
   import nen_pkg::*;
 
-  localparam real CoreHalfPs = 1.0e12 / 384.0e6 / 2.0;
+  localparam real FeRfPpm = -60.0;
+  localparam int unsigned FeRfSeed = 5;
+  localparam longint FeWatchdogCycles = 3_000_000;
   localparam string GenArgs = "--seed 8 --no-agc --gain 3.0";
   localparam longint unsigned ForcedIndex = 64'h0000_0000_FFFF_F000 - 64'd1234;
 
-  logic clk = 1'b0;
-  logic clk_run = 1'b1;
-  logic rst_n = 1'b0;
-  logic sample_clk;
-  logic sample_rst_n;
-  logic rf_valid;
-  sample_t rf_sample;
-  fe_cfg_t cfg;
-  logic cfg_commit = 1'b0;
-  logic discontinuity_clear = 1'b0;
-  logic out_valid;
-  fe_sample_t out;
-  band_gen_t band_gen;
-  logic ring_flush;
-  logic time_lost;
-  fe_status_t status;
+`define NEN_FE_MONITOR
+  `include "dv/common/nen_fe_bench.svh"
 
-  // The core clock can be stopped to overflow the FIFO.
-  always #(CoreHalfPs * 1ps) if (clk_run || clk) clk = ~clk;
-
-  nen_rf_driver #(
-      .PPM (-60.0),
-      .SEED(5)
-  ) u_rf (
-      .clk_o   (sample_clk),
-      .rst_no  (sample_rst_n),
-      .valid_o (rf_valid),
-      .sample_o(rf_sample)
-  );
-
-  nen_fe dut (
-      .sample_clk_i         (sample_clk),
-      .sample_rst_ni        (sample_rst_n),
-      .rf_valid_i           (rf_valid),
-      .rf_i_i               (rf_sample.i),
-      .rf_q_i               (rf_sample.q),
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cfg_i                (cfg),
-      .cfg_commit_i         (cfg_commit),
-      .discontinuity_clear_i(discontinuity_clear),
-      .out_valid_o          (out_valid),
-      .out_o                (out),
-      .band_gen_o           (band_gen),
-      .ring_flush_o         (ring_flush),
-      .time_lost_o          (time_lost),
-      .status_o             (status)
-  );
-
-  fe_monitor u_monitor (
-      .sample_clk_i (sample_clk),
-      .sample_rst_ni(sample_rst_n),
-      .rf_valid_i   (rf_valid),
-      .rf_sample_i  (rf_sample),
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .out_valid_i  (out_valid),
-      .out_i        (out),
-      .ring_flush_i (ring_flush)
-  );
-
-  // CHECKS
-  int unsigned checks;
-  longint cycles;
   int unsigned time_lost_pulses;
   int unsigned flushes;
   longint unsigned gaps_before_core_reset;
 
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "%s", what);
-  endfunction
-
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > 64'd3_000_000) $fatal(1, "watchdog");
     if (rst_n && time_lost) time_lost_pulses++;
     if (rst_n && ring_flush) flushes++;
   end
-
-  task automatic samples(longint unsigned count);
-    longint unsigned start;
-    start = u_monitor.edge_index;
-    wait (u_monitor.edge_index >= start + count);
-  endtask
 
   task automatic core_cycles(int count);
     repeat (count) @(posedge clk);
@@ -241,14 +169,7 @@ module tb_fe_reset;
   endtask
 
   initial begin
-    cfg = '0;
-    cfg.gain = 8'd32;
-    if (u_rf.use_generator(GenArgs) != 0) $fatal(1, "generator arguments");
-    u_rf.set_gap_permille(8);
-
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    u_rf.release_reset();
+    fe_start(GenArgs, 8, 5);
     samples(3000);
     check(u_monitor.gaps > 5, "gaps seen");
 

@@ -46,8 +46,8 @@
     ring_setup(0, 18);
 
     // scalar, vector and hybrid channels of one and two code periods, on every signal
-    for (int ch = 0; ch < 72; ch++) begin
-      int b = ch / 36;
+    for (int ch = 0; ch < Channels; ch++) begin
+      int b = ch / BandChannels;
       int s = (b == 0) ? ch % 8 : ch % 4;
       chan_mode_e mode = chan_mode_e'(ch % 3);
       int periods = 1 + (ch / 3) % 2;
@@ -61,7 +61,7 @@
       start_track(ch, cfg, k);
     end
     bands_up();
-    $display("[cycle %0d] 72 channels running", cycle);
+    $display("[cycle %0d] %0d channels running", cycle, Channels);
 
     start_ms = $realtime / 1.0e9;
     run_end = 4 * 512 + longint'(run_ms) * 48_005;

@@ -23,7 +23,13 @@ module tb_top;
     ScenarioAxi,
     ScenarioReset,
     ScenarioR1,
-    Scenario50ms
+    Scenario50ms,
+    ScenarioSmoke,
+    ScenarioNotch,
+    ScenarioAcq,
+    ScenarioEpoch,
+    ScenarioLock,
+    ScenarioRegsMap
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -45,7 +51,15 @@ module tb_top;
       "reset": scenario = ScenarioReset;
       "r1": scenario = ScenarioR1;
       "50ms": scenario = Scenario50ms;
-      default: $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1 or 50ms)", name);
+      "smoke": scenario = ScenarioSmoke;
+      "notch": scenario = ScenarioNotch;
+      "acq": scenario = ScenarioAcq;
+      "epoch": scenario = ScenarioEpoch;
+      "lock": scenario = ScenarioLock;
+      "regs_map": scenario = ScenarioRegsMap;
+      default:
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock or regs_map)",
+             name);
     endcase
   end
 
@@ -87,5 +101,14 @@ module tb_top;
     run_50ms();
     finish_scenario();
   end
+
+  // These scenarios keep their helpers in a generate block each, where a name may differ in
+  // meaning from the shared bench's.
+  `include "top_smoke.svh"
+  `include "top_notch.svh"
+  `include "top_acq.svh"
+  `include "top_epoch.svh"
+  `include "top_lock.svh"
+  `include "regs_map.svh"
 
 endmodule

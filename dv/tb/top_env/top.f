@@ -5,6 +5,12 @@
 +incdir+dv/tb/top_reset
 +incdir+dv/tb/top_r1
 +incdir+dv/tb/top_50ms
++incdir+dv/tb/top_smoke
++incdir+dv/tb/top_notch
++incdir+dv/tb/top_acq
++incdir+dv/tb/top_epoch
++incdir+dv/tb/top_lock
++incdir+dv/tb/regs_map
 -f rtl/nen_top.f
 dv/gen/nen_gen.c
 dv/gen/nen_gen_dpi.c
@@ -17,8 +23,25 @@ dv/model/nen_model_dpi.c
 dv/model/nen_model_dpi.sv
 dv/model/nen_model_time.c
 dv/model/nen_model_time_dpi.sv
+dv/model/nen_model_epoch.c
+dv/model/nen_model_epoch_dpi.c
+dv/model/nen_model_epoch_dpi.sv
+dv/model/nen_model_lock.c
+dv/model/nen_model_lock_dpi.c
+dv/model/nen_model_lock_dpi.sv
+dv/model/nen_model_acq.c
+dv/model/nen_model_acq_dpi.c
+dv/model/nen_model_acq_dpi.sv
+dv/tb/regs_map/regs_table.c
+dv/tb/regs_map/chan_table.c
+dv/tb/regs_map/map_table.c
 dv/common/nen_rf_driver.sv
 dv/common/nen_axil_host.sv
 dv/common/nen_axi_mem.sv
+dv/common/nen_code_ram_model.sv
+dv/tb/regs_map/regs_chan_check.sv
+dv/tb/regs_map/regs_block_check.sv
 dv/tb/top_r1/nen_top_lane_probe.sv
 dv/tb/top_env/tb_top.sv
+-f dv/cover/cover.f
+dv/cover/nen_top_coverage.vlt

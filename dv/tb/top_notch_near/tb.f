@@ -1,1 +1,2 @@
--f dv/tb/top_notch/tb.f
+--top-module tb_top
+-f dv/tb/top_env/top.f

@@ -1,5 +1,6 @@
 // Each band reset alone and the core reset alone in mid-traffic, with a register read and an RF
-// sample in the first cycle after each reset ends, and the outcomes of the interface chapter.
+// sample in the first cycle after each reset ends, and the outcomes of the interface chapter. The
+// band-1 reset also finds an epoch open and an acquisition capture waiting on the band.
 
   localparam int ResetChannels[6] = '{0, 13, 26, 36, 49, 62};
   localparam chan_mode_e ResetModes[6] = '{
@@ -101,7 +102,6 @@
     nen_model_fe_reset(fe_model[b], 1);
     ring_model[b] = nen_model_ring_new();
     band_gen[b] = (band_gen[b] + 1) % 256;
-    model_block_flags[b] = '0;
     repeat (3000) @(posedge clk);
 
     rd(band_reg(b, RegBandStatus), data);
@@ -156,6 +156,77 @@
     reset_start_band(b, pub + 3, generator_base(b));
   endtask
 
+  // Band b reset alone while an epoch is open and an acquisition capture waits on the band. The
+  // epoch schedule starts far beyond the run, so its epoch stays open and is never offered to a
+  // lane, and the job names a block far ahead. The job must end with status BandReset.
+  task automatic band_reset_epoch_capture(int b);
+    localparam logic [31:0] RegEpochFirstLo = 32'h210;
+    localparam logic [31:0] RegEpochFirstHi = 32'h214;
+    localparam logic [31:0] RegEpochPeriod = 32'h218;
+    localparam logic [31:0] AcqBlock = 32'h0002_0000;
+    localparam logic [31:0] RegAcqJobCtrl = 32'h000;
+    localparam logic [31:0] RegAcqJobBlockLo = 32'h004;
+    localparam logic [31:0] RegAcqJobBlockHi = 32'h008;
+    localparam logic [31:0] RegAcqResampleStep = 32'h010;
+    localparam logic [31:0] RegAcqCodeStep = 32'h014;
+    localparam logic [31:0] RegAcqSearch = 32'h020;
+    localparam logic [31:0] RegAcqCodeLength = 32'h038;
+    localparam logic [31:0] RegAcqPush = 32'h040;
+    localparam logic [31:0] RegAcqStatus = 32'h044;
+    localparam logic [31:0] RegAcqJobsDone = 32'h048;
+    localparam logic [31:0] RegAcqLastResult = 32'h054;
+    localparam logic [7:0] Tag = 8'h3C;
+    localparam logic [2:0] AcqBandReset = 3'd2;
+    longint first;
+    longint pub;
+    longint block;
+    logic [31:0] data;
+    logic [31:0] jobs_done;
+    int unsigned polls = 0;
+
+    // epoch schedule
+    first = u_rf0.index + 64'd100_000_000;
+    wr(RegEpochFirstLo, first[31:0]);
+    wr(RegEpochFirstHi, first[63:32]);
+    wr(RegEpochPeriod, 32'd48_000);
+    wr(RegTimeCtrl, 32'h2);
+    wr(RegTimeCommit, 32'h8);
+
+    // one coherent and one non-coherent sum of 1,024 points, one bin
+    published(b, pub);
+    block = pub + 100_000;
+    rd(AcqBlock + RegAcqJobsDone, jobs_done);
+    wr(AcqBlock + RegAcqJobCtrl, {4'd0, 6'd1, 6'd1, 4'd10, 1'b0, 2'd0, 1'(b), Tag});
+    wr(AcqBlock + RegAcqJobBlockLo, block[31:0]);
+    wr(AcqBlock + RegAcqJobBlockHi, block[63:32]);
+    wr(AcqBlock + RegAcqResampleStep, 32'h0001_8000);
+    wr(AcqBlock + RegAcqCodeStep, 32'h1000_0000);
+    wr(AcqBlock + RegAcqSearch, 32'h1);
+    wr(AcqBlock + RegAcqCodeLength, 32'd1023);
+    wr(AcqBlock + RegAcqPush, 32'h0);
+    do begin
+      rd(AcqBlock + RegAcqStatus, data);
+      check(++polls < 100, $sformatf("acquisition status %h: job %h not waiting for its block", data,
+                                     Tag));
+    end while (!(data[3] && data[5:4] == 2'd1 && data[15:8] == Tag));
+
+    band_reset_alone(b);
+
+    polls = 0;
+    do begin
+      rd(AcqBlock + RegAcqJobsDone, data);
+      check(++polls < 1000, "the waiting capture did not end after its band reset");
+    end while (data == jobs_done);
+    check(data == jobs_done + 1, $sformatf("%0d jobs done, %0d before the band reset", data,
+                                           jobs_done));
+    rd(AcqBlock + RegAcqLastResult, data);
+    check(data[11:0] == {1'b0, AcqBandReset, Tag}, $sformatf(
+          "last acquisition result %h after the band %0d reset, BandReset of job %h expected", data,
+          b, Tag));
+    $display("[cycle %0d] band %0d reset with an epoch open: job %h ended with BandReset", cycle, b,
+             Tag);
+  endtask
+
   task automatic core_reset_alone();
     longint pub[Bands];
     longint last_index[Bands];
@@ -205,7 +276,6 @@
       nen_model_fe_reset(fe_model[b], 0);
       ring_model[b] = nen_model_ring_new();
       band_gen[b] = 0;
-      model_block_flags[b] = '0;
     end
     loop_model = nen_model_loop_new();
     track_of.delete();
@@ -259,7 +329,7 @@
     run_and_compare(ResetPhase);
     band_reset_alone(0);
     run_and_compare(u_rf0.index + ResetPhase);
-    band_reset_alone(1);
+    band_reset_epoch_capture(1);
     run_and_compare(u_rf0.index + ResetPhase);
     core_reset_alone();
     run_and_compare(u_rf0.index + ResetPhase);

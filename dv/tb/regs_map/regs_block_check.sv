@@ -1,7 +1,11 @@
-// Both register blocks alone against their C headers, then every register of the four headers through the top.
+// Both register blocks alone against their C headers, on a clock of their own that starts with start_i.
 `timescale 1ns / 1ps
 
-module tb_regs_map;
+module regs_block_check (
+    input  logic            start_i,
+    output logic            done_o,
+    output longint unsigned checks_o
+);
   import nen_pkg::*;
 
   localparam int unsigned Rings = 4;
@@ -27,7 +31,11 @@ module tb_regs_map;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
-  always #1 clk = !clk;
+
+  initial begin
+    wait (start_i);
+    forever #1 clk = !clk;
+  end
 
   // ==========================================================================
   // DUT AND HOST
@@ -106,17 +114,6 @@ module tb_regs_map;
       .rst_ni (rst_ni),
       .start_i(chan_start),
       .done_o (chan_done)
-  );
-
-  // every register of the four headers through the top's slave, run alongside
-  logic top_done;
-  int unsigned top_failures;
-  int unsigned top_checks;
-
-  regs_top_check u_top (
-      .done_o    (top_done),
-      .failures_o(top_failures),
-      .checks_o  (top_checks)
   );
 
   always @(negedge rst_ni) resets++;
@@ -213,6 +210,9 @@ module tb_regs_map;
     int unsigned offset;
     int unsigned access;
 
+    done_o = 1'b0;
+    checks_o = 0;
+    wait (start_i);
     $urandom(13);
     tick(3);
     rst_ni = 1'b1;
@@ -575,18 +575,10 @@ module tb_regs_map;
     wait (chan_done);
     checks += u_chan.checks;
 
-    wait (top_done);
-    checks += longint'(top_checks);
-    if (top_failures != 0) begin
-      foreach (u_top.failed[k]) $display("regs_map: failed at the top: %s", u_top.failed[k]);
-      $fatal(1, "%0d register checks failed through the top's slave", top_failures);
-    end
-
-    if (checks < 4000) $fatal(1, "too few checks: %0d", checks);
-    $display("regs_map: %0d registers in the header, %0d checks, %0d cycles", nen_reg_count(),
-             checks, cycles);
-    $display("PASS");
-    $finish;
+    $display("regs_map: %0d registers in the header, %0d checks of both blocks, %0d cycles",
+             nen_reg_count(), checks, cycles);
+    checks_o = checks;
+    done_o = 1'b1;
   end
 
 endmodule
