@@ -16,6 +16,7 @@ MUTANT_UNITS ?= common fe smem code lane loop time dma regs top acq lock epoch
 
 # One test gets every core for its C++ build; a full run spreads them over the tests.
 export BUILD_JOBS ?= $(if $(filter 1,$(words $(T))),$(JOBS),2)
+export TOP_BUILD_JOBS ?= $(JOBS)
 export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
@@ -25,7 +26,9 @@ tops = $(shell sed -n '1s|^// top:||p' $(1))
 all: lint test elab
 
 # LINT
-lint: $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(FILELISTS))
+RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
+
+lint: $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(FILELISTS)) $(BUILD)/lint/format.ok
 
 $(BUILD)/lint/%.ok: rtl/%.f FORCE
 	@mkdir -p $(@D)
@@ -37,10 +40,29 @@ $(BUILD)/lint/%.ok: rtl/%.f FORCE
 	slang -f $< $$(printf -- '--top %s ' $$tops) -Werror --error-limit 50 -q || exit 1
 	@touch $@
 
+# Verible formatting at its default flags, one file per call as --verify takes one. A file that
+# does not parse, or is missing, returns 0 with a message, so any output fails the check too.
+$(BUILD)/lint/format.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@command -v verible-verilog-format > /dev/null || { echo "verible-verilog-format not found"; exit 1; }
+	@test -n "$(RTL_SOURCES)" || { echo "no RTL sources"; exit 1; }
+	@echo "format $(words $(RTL_SOURCES)) RTL files"; \
+	status=0; for file in $(RTL_SOURCES); do \
+	  out=$$(verible-verilog-format --verify $$file 2>&1) && test -z "$$out" || \
+	    { echo "$${out:-$$file: verible-verilog-format failed}" | head -n 5; status=1; }; \
+	done; exit $$status
+	@touch $@
+
 # TESTS
+# The first test of the shared top-level bench goes first, so its long build overlaps the unit
+# tests, and its other tests go last, so none holds a job slot waiting for that build.
+top_tests = $(patsubst dv/tb/%/tb.f,%,$(shell grep -l 'dv/tb/top_env/top.f' $(wildcard $(patsubst %,dv/tb/%/tb.f,$(T)))))
+test_order = $(firstword $(top_tests)) $(filter-out $(top_tests),$(T)) $(wordlist 2,$(words $(top_tests)),$(top_tests))
+
 test:
 	@rm -f $(patsubst %,$(BUILD)/tests/%.result,$(T))
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(patsubst %,$(BUILD)/tests/%.result,$(T)) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(patsubst %,$(BUILD)/tests/%.result,$(test_order)) || true
 	@dv/run_tests.sh summary $(T)
 
 $(BUILD)/tests/%.result: FORCE
@@ -67,24 +89,30 @@ $(BUILD)/elab/%.ok: rtl/%.f FORCE
 	@touch $@
 
 # COVERAGE
-# Line and branch coverage of the unit tests, built apart in $(BUILD)/coverage. The top-level
-# tests stay out because each takes 15 to 30 minutes to build.
-COVERAGE_BUILD = $(BUILD)/coverage
+# make test builds every test with coverage and writes its data beside its result. The shared
+# top-level build counts only rtl/top, rtl/regs and the bound cover points (dv/cover/nen_top_coverage.vlt),
+# because every other file is measured by its unit tests. Tests whose data are missing or older
+# than their sources run again, then the data of all of them are merged.
 COVERAGE_TESTS ?= $(shell dv/coverage.sh tests)
 
 coverage:
-	@rm -f $(COVERAGE_BUILD)/tests/*.result $(COVERAGE_BUILD)/tests/*.dat
-	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) COVERAGE=1 \
-	  $(patsubst %,$(COVERAGE_BUILD)/tests/%.result,$(COVERAGE_TESTS)) || true
-	@status=0; BUILD=$(COVERAGE_BUILD) dv/run_tests.sh summary $(COVERAGE_TESTS) || status=1; \
-	  dv/coverage.sh report $(COVERAGE_BUILD) $(COVERAGE_TESTS) || status=1; exit $$status
+	@stale="$$(dv/coverage.sh stale $(BUILD)/tests $(COVERAGE_TESTS))"; \
+	  if test -n "$$stale"; then \
+	    echo "coverage: running" $$stale; \
+	    $(MAKE) --no-print-directory test T="$$(echo $$stale)" || true; \
+	  fi
+	@status=0; dv/run_tests.sh summary $(COVERAGE_TESTS) >/dev/null || \
+	  { dv/run_tests.sh summary $(COVERAGE_TESTS); status=1; }; \
+	  dv/coverage.sh report $(BUILD)/tests $(BUILD)/coverage $(COVERAGE_TESTS) || status=1; \
+	  exit $$status
 
 # FORMAL
-# Bounded proofs in SymbiYosys, each task named <sby file>_<task>. formal runs every task at its
-# full depth, outside CI. formal-ci runs the same properties at the reduced depths of the _ci
-# tasks, stated in the .sby files. A failed, undecided or erroring task fails the target.
+# Proofs in SymbiYosys, each task named <sby file>_<task>. formal runs every task at its full
+# depth, outside CI. formal-ci runs the same properties, the bounded ones at the reduced depths of
+# the _ci tasks stated in the .sby files, longest first. A failed, undecided or erroring task fails
+# the target.
 FORMAL_FULL = sched_order sched_release sched_wait sched_cover cmdq_safety cmdq_cover
-FORMAL_CI = cmdq_cover sched_release_ci sched_order_ci cmdq_safety_ci sched_cover_ci
+FORMAL_CI = sched_wait_ci cmdq_cover sched_release_ci cmdq_safety_ci sched_order sched_cover_ci
 FORMAL_JOBS ?= 2
 
 formal_file = $(firstword $(subst _, ,$(1)))
@@ -136,9 +164,10 @@ NUM_CORES ?= $(JOBS)
 unit_builds = $(foreach f,$(FILELISTS),$(if $(filter $(basename $(notdir $(f))),$(call tops,$(f))),$(basename $(notdir $(f)))))
 SYNTH_BLOCKS ?= $(if $(wildcard rtl/nen_top.f),nen_top,$(unit_builds))
 BLOCK ?=
+CFG ?=
 
 orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NEN_BLOCK=$(1) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NEN_BLOCK=$(1) NEN_CFG=$(CFG) \
   NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
 syn_dirs = $(SYN_WORK)/reports/asap7/$(1)/base $(SYN_WORK)/logs/asap7/$(1)/base
 
@@ -151,7 +180,8 @@ check-flow:
 synth: check-flow
 	@mkdir -p $(SYN_BUILD)
 	@rm -f $(SYN_BUILD)/synth_summary.txt
-	@for block in $(SYNTH_BLOCKS); do \
+	@status=0; \
+	for block in $(SYNTH_BLOCKS); do \
 	  echo "synth $$block"; \
 	  log=$(SYN_BUILD)/$$block.synth.log; \
 	  start=$$(date +%s); \
@@ -159,26 +189,91 @@ synth: check-flow
 	  $(call orfs,$$block) synth >> $$log 2>&1 && \
 	  $(call orfs,$$block) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NEN_STAGE=synth \
 	    RUN_LOG_NAME_STEM=synth_timing >> $$log 2>&1 || { tail -20 $$log; exit 1; }; \
-	  syn/summary.sh synth $$block $(call syn_dirs,$$block) $$(( $$(date +%s) - start )) \
-	    >> $(SYN_BUILD)/synth_summary.txt; \
-	done
-	@cat $(SYN_BUILD)/synth_summary.txt
-	@! grep -q " setup .*VIOLATED" $(SYN_BUILD)/synth_summary.txt
+	  syn/summary.sh synth $$block$(if $(CFG),:$(CFG)) $(call syn_dirs,$$block) $$(( $$(date +%s) - start )) \
+	    >> $(SYN_BUILD)/synth_summary.txt 2>&1 || status=1; \
+	done; \
+	cat $(SYN_BUILD)/synth_summary.txt; \
+	exit $$status
 
 pnr: check-flow
 	@test -n "$(BLOCK)" || { echo "usage: make pnr BLOCK=<unit>"; exit 1; }
 	@mkdir -p $(SYN_BUILD)
-	@log=$(SYN_BUILD)/$(BLOCK).pnr.log; \
+	@set -o pipefail; \
+	  log=$(SYN_BUILD)/$(BLOCK).pnr.log; \
 	  start=$$(date +%s); \
 	  $(call orfs,$(BLOCK)) clean_all > $$log 2>&1; \
 	  $(call orfs,$(BLOCK)) finish >> $$log 2>&1 && \
 	  $(call orfs,$(BLOCK)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NEN_STAGE=pnr \
 	    RUN_LOG_NAME_STEM=pnr_timing >> $$log 2>&1 || { tail -20 $$log; exit 1; }; \
-	  syn/summary.sh pnr $(BLOCK) $(call syn_dirs,$(BLOCK)) $$(( $$(date +%s) - start )) \
-	    | tee $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
-	@! grep -q "VIOLATED" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
-	@grep -q "unrouted nets 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
-	@grep -q "DRC violations 0$$" $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+	  syn/summary.sh pnr $(BLOCK)$(if $(CFG),:$(CFG)) $(call syn_dirs,$(BLOCK)) $$(( $$(date +%s) - start )) \
+	    2>&1 | tee $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
+
+# GATE LEVEL
+# The top at NEN_CFG_SMALL is synthesized by the flow above into its own folder. Its netlist, with
+# the PDK's cell models from FLOW_HOME and the macro models of rtl/common/sim, runs the 50ms
+# scenario of the shared top-level bench in Verilator (GATE_MS milliseconds), and Icarus checks
+# that it leaves reset from X with every control output known. Outside CI.
+GATE_DIR = $(abspath $(BUILD))/gate
+GATE_SYN = $(GATE_DIR)/syn
+GATE_NETLIST = $(GATE_SYN)/flow/results/asap7/nen_top/base/1_2_yosys.v
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MS ?= 2
+
+.PHONY: gate gate-netlist gate-track gate-reset gate-rtl
+
+gate: gate-track gate-reset
+
+gate-netlist: check-flow
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth SYNTH_BLOCKS=nen_top CFG=NEN_CFG_SMALL \
+	  SYN_BUILD=$(GATE_SYN) || true
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
+	@grep -q "^nen_top:NEN_CFG_SMALL synth:" $(GATE_SYN)/synth_summary.txt || \
+	  { echo "$(GATE_SYN)/synth_summary.txt does not name the NEN_CFG_SMALL run"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@sed 's/^module nen_top(/module nen_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/nen_top_netlist.v
+	@grep -q "^module nen_top_netlist(" $(GATE_DIR)/nen_top_netlist.v
+	@ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v > $(GATE_DIR)/cells.f
+	@test $$(wc -l < $(GATE_DIR)/cells.f) -ge 6 || { echo "no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
+
+gate-track: gate-netlist
+	@{ sed 's|^-f rtl/nen_top.f$$|rtl/nen_pkg.sv|' dv/tb/top_env/top.f; \
+	  echo "+define+NEN_GATE"; echo "-f rtl/common/sim/macros.f"; echo "dv/gate/nen_top.sv"; \
+	  echo "$(GATE_DIR)/nen_top_netlist.v"; echo "-f $(GATE_DIR)/cells.f"; } > $(GATE_DIR)/top.f
+	@echo "gate build of the shared top-level bench"
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --x-initial unique --x-assign unique -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) \
+	  -MAKEFLAGS OPT_FAST=-O1 -Mdir $(GATE_DIR)/track -o Vtb_top --top-module tb_top \
+	  -f $(GATE_DIR)/top.f > $(GATE_DIR)/track.build.log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
+	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=50ms \
+	  +run_ms=$(GATE_MS) > $(GATE_DIR)/track.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/track.log; \
+	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/track.log
+
+# The same scenario on the RTL at NEN_CFG_SMALL, as the reference for gate-track.
+gate-rtl:
+	@mkdir -p $(GATE_DIR)
+	@{ cat dv/tb/top_env/top.f; echo "+define+NEN_GATE"; } > $(GATE_DIR)/rtl.f
+	@verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -O2 \
+	  --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O1 -Mdir $(GATE_DIR)/rtl \
+	  -o Vtb_top --top-module tb_top -f $(GATE_DIR)/rtl.f > $(GATE_DIR)/rtl.build.log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/rtl.build.log; exit 1; }
+	@$(GATE_DIR)/rtl/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=50ms \
+	  +run_ms=$(GATE_MS) > $(GATE_DIR)/rtl.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/rtl.log; \
+	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/rtl.log
+
+gate-reset: gate-netlist
+	@verilator --binary -Wno-fatal -Wno-lint -Wno-style -Mdir $(GATE_DIR)/fields \
+	  --top-module gate_fields rtl/nen_pkg.sv dv/gate/gate_fields.sv > $(GATE_DIR)/fields.log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/fields.log; exit 1; }
+	@$(GATE_DIR)/fields/Vgate_fields | grep '^`define' > $(GATE_DIR)/gate_fields.vh
+	@echo "gate reset from X in Icarus"
+	@iverilog -g2012 -I $(GATE_DIR) -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
+	  $(GATE_DIR)/nen_top_netlist.v $$(sed 's|^|$(CURDIR)/|' rtl/common/sim/macros.f) \
+	  $$(cat $(GATE_DIR)/cells.f) > $(GATE_DIR)/reset.build.log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/reset.build.log; exit 1; }
+	@! grep -i "padding\|width mismatch" $(GATE_DIR)/reset.build.log
+	@vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/reset.log; \
+	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/reset.log
 
 # LONG RUNS
 # The 500 seeded acquisition trials against the float search. make test runs the first 10 of them (acq_trials).
@@ -189,18 +284,22 @@ ACQ_TRIAL_JOBS ?= 4
 acq-trials:
 	@ACQ_TRIALS=$(ACQ_TRIALS) ACQ_TRIAL_JOBS=$(ACQ_TRIAL_JOBS) python3 dv/tb/acq_trials/test.py
 
-# Top-level runs far past the CI time aim, each on its own build of the test. make test runs the
-# same configurations over a short slice. top-50ms runs band 0 at +100 ppm with band 1 at -100 ppm
-# and at +100 ppm side by side for LONG_MS milliseconds; top-r1 runs R1_MS milliseconds of the
-# all-channel update latency measurement.
+# Top-level runs far past the CI time aim. make test runs the same configurations over a short
+# slice. The long runs build the bench again at -Os in LONG_DIR, once for every test that shares
+# it (dv/run_tests.sh build NAME gives the build's name). top-50ms runs band 0 at +100 ppm with
+# band 1 at -100 ppm and at +100 ppm side by side for LONG_MS milliseconds; top-r1 runs R1_MS
+# milliseconds of the all-channel update latency measurement.
 LONG_MS ?= 50
 R1_MS ?= 20
 LONG_DIR = $(BUILD)/long
 
+long_name = $(shell dv/run_tests.sh build $(1))
 long_build = verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-  -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -Mdir $(LONG_DIR)/$(1) -o V$(1) -f dv/tb/$(1)/tb.f \
-  > $(LONG_DIR)/$(1).build.log 2>&1 || { tail -n 20 $(LONG_DIR)/$(1).build.log; exit 1; }
-long_run = $(LONG_DIR)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+1 $(strip $(file < dv/tb/$(1)/plusargs))
+  -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -Mdir $(LONG_DIR)/$(call long_name,$(1)) \
+  -o V$(call long_name,$(1)) -f dv/tb/$(1)/tb.f > $(LONG_DIR)/$(call long_name,$(1)).build.log 2>&1 || \
+  { tail -n 20 $(LONG_DIR)/$(call long_name,$(1)).build.log; exit 1; }
+long_run = $(LONG_DIR)/$(call long_name,$(1))/V$(call long_name,$(1)) +verilator+rand+reset+2 +verilator+seed+1 \
+  $(strip $(file < dv/tb/$(1)/plusargs))
 
 .PHONY: top-50ms top-r1
 

@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan
-added cases P1 to P5, and changes to the architecture during the design added A1 to A4. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
+added cases P1 to P5, and changes to the architecture during the design added A1 to A10. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
 .. list-table::
@@ -46,7 +46,7 @@ row whose test does not exist yet says so.
      - The only ready context was dispatched again before its previous pass had been written back, and ran from NCO
        state 512 samples old.
      - A context with a pass in flight is not ready.
-     - ``sched_unit`` (a lone context five blocks behind the writer), and the bounded proof ``make formal`` (task order, depth 16, and depth 10 in CI).
+     - ``sched_unit`` (a lone context five blocks behind the writer), and the proof without a bound of task order (k-induction, in ``make formal`` and ``make formal-ci``).
    * - R6
      - medium
      - A -0.4 chip command needed a chip already dropped from the window, and a +15 chip command read chips never
@@ -58,7 +58,7 @@ row whose test does not exist yet says so.
      - medium
      - The single-port acquisition accumulator halved the stream rate, and the coherent-sum RAM was missing.
      - Double-width alternating or one-read one-write RAMs, a coherent-sum RAM, and Doppler bins streamed back to back.
-     - ``acq_unit`` and ``acq_search`` (target case: 848,427 cycles from the end of capture to the result record, against 2.0 million), ``acq_fft`` (one point per cycle through both transforms).
+     - ``acq_unit`` and ``acq_search`` (target case: 848,410 cycles from the end of capture to the result record, against 2.0 million), ``acq_fft`` (one point per cycle through both transforms).
    * - R8
      - high
      - A 32-bit non-coherent accumulator overflowed (16 sums of 2,048 points reach 6.6e9).
@@ -179,7 +179,44 @@ row whose test does not exist yet says so.
        the epoch and the epoch schedule of both bands stopped.
      - A start commit waits while an epoch is at the lane's port or taken and not yet accounted, with dispatches
        going on meanwhile, and a time loss is served for every context before any commit. An epoch from before the
-       loss is at the port by the cycle after it, so it is accounted with the old contexts absent.
+       loss is at the port by the cycle after it, so it is accounted with the old contexts absent. A9 narrows the
+       wait outside a time loss.
      - ``lane_unit`` (the old epoch from three cycles before to one cycle after the loss, behind an open epoch and
        with the lane idle, and the restart in every cycle from 4 before to 28 after, 270 orders). Without the wait,
        75 orders held the epochs, every order behind an open epoch with the restart 0 to 14 cycles after the loss.
+   * - A8
+     - medium
+     - The second peak of the result record was the largest peak of another bin lying more than two lags from the
+       best phase. The bins next to the best one sit on the same correlation peak and were excluded, so a job of one
+       bin, or of three bins around the Doppler of a strong signal, had no second peak at all. In a wider search the second was the
+       largest noise value of other frequencies, not the noise floor at the best Doppler, and the peak-to-second
+       ratio fell as bins were added.
+     - The second peak is the largest sum of the best bin more than two lags from the peak (with the wrap in full
+       mode). A sorted list of the six top-ranked lags of each bin finds it while the bin streams out, and the bin
+       table keeps it beside the peak. The pass over the table after the last bin is gone.
+     - ``acq_unit`` and ``acq_search`` (bit-exact second peak of the best bin against the model),
+       ``make acq-trials`` (500 trials, every record bit-exact).
+   * - A9
+     - high
+     - The wait of a start commit behind epochs had no bound. Epochs were committed before band 1 delivered samples,
+       a lane of band 1 with started channels took epoch n, and a second epoch commit cut epoch n short. The first
+       epoch of the new schedule then waited at that lane's port behind epoch n for as long as band 1 sent no
+       samples, every start on the lane waited with it, and the single channel commit path refused every later
+       commit. A full or halted measurement ring does not cause it, since the gatherer never refuses an entry and
+       drops and counts the record set of an epoch that finds no room. Found by reading, not simulated at the top
+       level.
+     - Outside a time loss a start waits only for an epoch the lane is taking or has not yet accounted, at most 97
+       cycles for twelve contexts (asserted by ``StartHoldBounded``). An epoch held at the port by an open epoch is
+       accounted against the new track. After a time loss the start still waits for every old epoch at the port,
+       at most 211 cycles with one epoch at the port and the gatherer at its slowest.
+     - ``lane_unit`` (a start behind an open epoch with the gatherer stalled for 4,220 cycles, a restart behind a
+       time loss with the gatherer taking one entry in six cycles, and the 270 orders of A7).
+   * - A10
+     - low
+     - The RTL run of ``top_lock`` placed the noise tap 4 chips from the prompt for every PRN. For PRNs 2, 3 and 4
+       of the run the C/A autocorrelation there is -65/1023, a side lobe, against the lock chapter's rule of a tap
+       at a null. The C/N0 of those channels was checked bit-exact against the reference with the same tap, so no result
+       was wrong, but the run did not measure the configuration the chapter requires.
+     - The run sets each channel's noise tap with the null search that the model chain already used, and prints it.
+     - ``top_lock`` (taps printed: PRN 1 at 4 chips, PRNs 2 and 3 at 2, PRNs 4 and 5 at 3) and
+       ``make top-lock-long``.

@@ -19,9 +19,17 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
    make synth                                # full design, about 170 min
    make synth SYNTH_BLOCKS="nen_fe nen_smem" # chosen unit builds only
    make pnr BLOCK=nen_fe NUM_CORES=4         # one block to routed layout
+   make pnr BLOCK=nen_acq CFG=NEN_CFG_SMALL  # one block at a reduced configuration
+   make gate                                 # gate-level checks of the reduced top
 
 ``NUM_CORES`` defaults to the number of processors. ``make pnr`` runs outside the per-landing CI, because a block of
 30,000 cells takes about an hour and a half on four cores.
+
+``CFG`` names a configuration in ``nen_pkg`` that replaces the top module's ``CFG`` parameter. The flow hands it to
+the slang frontend as a top-level parameter override (the flow's ``VERILOG_TOP_PARAMS``), so a reduced build runs the
+same sources and build file as the full one, with no wrapper. ``NEN_CFG_SMALL`` has two bands of one lane each, two
+contexts per lane (four channels), 1,024-point transforms and a 4,096-sample snapshot. Every other field is the
+default.
 
 Targets
 -------
@@ -42,6 +50,13 @@ Targets
     clocks. Setup and hold are both reported at both corners. The summary (``build/syn/<unit>.pnr_summary.txt``)
     also counts unrouted signal nets and router DRC violations. The target fails on any negative slack, any unrouted
     net or any DRC violation.
+
+Both targets judge their runs with ``syn/summary.sh``. It fails when a report or one of its sections is missing, when
+it meets a line it cannot read, and on any miss: a negative slack that is judged, a clock without a timed path at
+one of its corners, an unrouted net, a router DRC violation, a port without both a minimum and a maximum delay, and
+any finding of the constraint check (OpenSTA's ``check_setup``) other than the untimed first stage of the event
+synchronizers. The port delays are read back from the constraints as the flow wrote them, one line per port and
+bound, into ``<stage>_port_delays.txt`` in the block's report folder.
 
 Before placement the reset nets are unbuffered, so synthesis timing covers data pins only and recovery and removal
 checks are turned off. The routed timing includes them.
@@ -185,6 +200,86 @@ are the first stages of the event synchronizers, left so on purpose by the false
      - 37.2
      - no sample clock
      - no sample clock
+   * - ``nen_code``
+     - 5,986
+     - 0
+     - 881
+     - 1,660.3
+     - 30.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_code_ram``
+     - 4,177
+     - 16
+     - 11,416
+     - 1,174.8
+     - 26.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_dump_merge``
+     - 6,826
+     - 0
+     - 814
+     - 1,149.3
+     - 40.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_lane_sched``
+     - 35,120
+     - 0
+     - 5,110
+     - 998.0
+     - 30.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_regs_chan``
+     - 26,363
+     - 0
+     - 3,822
+     - 1,297.0
+     - 35.6
+     - no sample clock
+     - no sample clock
+   * - ``nen_epoch``
+     - 23,415
+     - 2
+     - 8,537
+     - 1,152.4
+     - 13.9
+     - no sample clock
+     - no sample clock
+   * - ``nen_lock``
+     - 55,270
+     - 15
+     - 12,426
+     - 713.0
+     - -1.9
+     - no sample clock
+     - no sample clock
+   * - ``nen_corr``
+     - 38,265
+     - 0
+     - 4,926
+     - 884.9
+     - 36.8
+     - no sample clock
+     - no sample clock
+   * - ``nen_chctx``
+     - 46,924
+     - 1
+     - 8,983
+     - 955.9
+     - 7.8
+     - no sample clock
+     - no sample clock
+
+The rows from ``nen_code`` down were measured on the current sources with
+``make synth SYNTH_BLOCKS="nen_dump_merge nen_lane_sched nen_code_ram nen_code nen_regs_chan nen_epoch nen_lock"``
+and ``make synth SYNTH_BLOCKS="nen_corr nen_chctx"``. ``nen_corr`` and ``nen_chctx`` are the two halves of a lane,
+built from ``rtl/nen_corr.f`` and ``rtl/nen_chctx.f``.
+``nen_code_ram`` is the shared code memory (16 ``fakeram_256x64``) with its port arbiter, built from
+``rtl/nen_code_ram.f``. The worst setup path of ``nen_lock`` is the one of the full design, from ``write_valid_q``
+to bit 208 of the written-back state word.
 
 Every negative hold figure is on the data input of a fakeram macro, whose hold time (50 ps) exceeds the
 clock-to-output delay of the register in front of it with ideal clocks. The flow inserts hold buffers on such paths
@@ -323,13 +418,154 @@ merge and the epoch gatherer need, so we kept them. This breakdown was measured 
 The worst routed setup path of ``nen_fe`` is the same as in synthesis, the 32-bit increment of the upper half of the
 sample index in the sequencer (``u_seq.out_high_q``).
 
+Layout of the units
+-------------------
+
+Every unit is laid out with the one flow configuration and constraint file, each as ``make pnr BLOCK=<unit>``. The
+runs go as a queue, smallest first, one at a time on two cores, because detailed routing needs about 10 GB per
+30,000 cells and shares the machine with simulation builds. A lane (about 104,000 cells) is too large for one
+layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cells) goes at ``NEN_CFG_SMALL``.
+
+.. list-table:: How each block is laid out
+   :header-rows: 1
+
+   * - block
+     - way
+     - cells after synthesis
+   * - ``nen_code_ram``
+     - whole, the shared code memory with its 16 macros
+     - 4,177
+   * - ``nen_code``
+     - whole
+     - 5,986
+   * - ``nen_dump_merge``
+     - whole
+     - 6,826
+   * - ``nen_regs``
+     - whole
+     - 8,921
+   * - ``nen_time``
+     - whole
+     - 14,316
+   * - ``nen_epoch``
+     - whole
+     - 23,415
+   * - ``nen_smem``
+     - whole
+     - 25,278
+   * - ``nen_regs_chan``
+     - whole
+     - 26,363
+   * - ``nen_fe``
+     - whole
+     - 29,647
+   * - ``nen_loop``
+     - whole
+     - 31,596
+   * - ``nen_dma``
+     - whole
+     - 31,954
+   * - ``nen_lane_sched``
+     - whole
+     - 35,120
+   * - ``nen_corr``
+     - lane sub-unit, with its taps and code tracker (``rtl/nen_corr.f``)
+     - 38,265
+   * - ``nen_chctx``
+     - lane sub-unit, with its loader, write-back, epoch, status and context RAM (``rtl/nen_chctx.f``)
+     - 46,924
+   * - ``nen_lock``
+     - whole
+     - 55,270
+   * - ``nen_acq``
+     - reduced, ``make pnr BLOCK=nen_acq CFG=NEN_CFG_SMALL``
+     - not yet synthesized at that size
+
+The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
+sub-unit and are not laid out on their own.
+
+.. list-table:: Routed blocks (``make pnr BLOCK=nen_time`` and ``make pnr BLOCK=nen_regs``, both whole)
+   :header-rows: 1
+
+   * - figure
+     - ``nen_time``
+     - ``nen_regs``
+   * - cells after synthesis
+     - 14,316
+     - 8,921
+   * - standard cells after the flow
+     - 21,511
+     - 13,570
+   * - die area
+     - 5,825 um2
+     - 3,464 um2
+   * - utilization
+     - 49%
+     - 51%
+   * - ``clk_i`` setup, WC and BC
+     - 958.3 and 1,322.8
+     - 1,299.3 and 1,707.8
+   * - ``clk_i`` hold, WC and BC
+     - 43.8 and 20.0
+     - 18.3 and 17.6
+   * - unrouted signal nets
+     - 0
+     - 0
+   * - router DRC violations
+     - 0
+     - 0
+   * - ports without a minimum and a maximum delay
+     - 0
+     - 0
+   * - run time with ``NUM_CORES=2``, two layouts side by side on a shared machine
+     - 210 min, of which detailed routing 167 min (peak memory 6.0 GB)
+     - 211 min, of which detailed routing 175 min (peak memory 4.2 GB)
+
+Neither block has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
+``cfg_i[144]`` through a chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``. That of
+``nen_regs`` runs from the register address of its AXI4-Lite front (``u_axil.reg_addr_o``) through the decode to the
+output ``cmd_push_o``. The only finding of the constraint check in ``nen_time`` is the first stage of its event
+synchronizer, as intended.
+
+Gate-level checks
+-----------------
+
+The full design is too large to simulate as gates, so ``make gate`` checks the top at ``NEN_CFG_SMALL``. The target
+synthesizes it with the same flow (``make synth SYNTH_BLOCKS=nen_top CFG=NEN_CFG_SMALL``, into ``build/gate/syn``)
+and refuses a netlist whose summary does not name that configuration. The netlist's top is renamed
+``nen_top_netlist`` and placed behind ``dv/gate/nen_top.sv``, which carries the top's parameters and ports, so the
+shared top-level bench takes it unchanged. The bench is built with ``NEN_GATE`` defined, which sets its configuration
+to ``NEN_CFG_SMALL``. The PDK's cell models (``*RVT*.v`` and ``empty.v``) are read from ``FLOW_HOME`` and the macros
+are the simulation models in ``rtl/common/sim``. Two runs make up the target:
+
+* ``gate-track`` runs the 50ms scenario of the shared bench in Verilator for ``GATE_MS`` milliseconds (2 by default),
+  which tracks C/A channels on both bands from the IF generator and compares every dump record in host memory with
+  the C model, bit for bit.
+* ``gate-reset`` starts the netlist from X in Icarus (``dv/gate/tb_gate_reset.sv``) with the core and sample resets
+  low for 40 core cycles, and then requires ``pps_o``, ``irq_o``, the AXI4-Lite ready and valid outputs and the AXI4
+  master's valid and ready outputs to be known in each of the 1,000 core cycles after reset. The bit positions of
+  those fields are printed from ``nen_pkg`` by ``dv/gate/gate_fields.sv``, because Icarus does not read the package.
+
+The bench's side of this is the configuration switch and the channel count taken from the configuration. At
+``NEN_CFG_SMALL`` the 50ms scenario runs four C/A channels (two per band) in the three modes. ``make gate-rtl`` runs
+the same scenario on the RTL at that configuration as the reference for ``gate-track``. It passed for 2 ms with 7 dump
+records bit-exact against the C model and none dropped, in 854,934 core cycles and 42 s of processor time.
+
+The RTL elaborates at ``NEN_CFG_SMALL`` in slang, Yosys and Verilator. With 32 channels or fewer the lock registers
+hold a single map word, and Verilator runs out of memory on a variable part-select that writes it, so the lock
+registers write map words through whole-width masks. Their word index stays 2 bits wide with a single map word, so
+the third epoch word (``0x98``) does not read as the first.
+
 Runs not made:
 
-* ``make pnr`` for every block but ``nen_fe``. ``nen_lane`` (about 104,000 cells) and the full design are past
-  40,000 cells and will be laid out at reduced size or unit by unit. The ``nen_fe`` layout predates the normalized
-  notch.
-* ``make synth`` of ``nen_lock`` and ``nen_epoch`` alone. Both are part of the full design above.
-* ``make synth`` of the unit builds ``nen_code``, ``nen_dump_merge`` and ``nen_lane_sched``. They are part of the
-  full design above but were not run alone.
-* The gate-level checks of the synthesized netlist (one top-level test, and leaving reset with every control output
-  known from X in Icarus).
+* ``make pnr`` to the end of routing of every block in the table above except ``nen_time`` and ``nen_regs``, so no
+  routed figure is given for them. The ``nen_fe`` layout above predates the normalized notch.
+* ``make synth`` of ``nen_acq`` at ``NEN_CFG_SMALL``.
+* ``make pnr BLOCK=nen_code_ram`` was started once and stopped at clock tree synthesis. The paths from the
+  write-data inputs straight into ``access_wdata_q`` fail hold once the clock is propagated, and hold repair reached
+  the flow's buffer limit after 1,547 buffers with -92.5 ps left. A register or a little logic between the port and
+  that flop, or an input minimum delay that includes the clock latency of the driving block, is the likely fix. It has
+  not been tried.
+* ``make gate``. Its synthesis of the top at ``NEN_CFG_SMALL`` was stopped twice when the machine ran out of memory,
+  once after 2 hours (in the technology mapping) and once after 22 minutes, so no netlist exists and neither
+  gate-level run has been made. The full-size ``make synth`` of ``nen_top`` was not run again either.

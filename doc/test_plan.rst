@@ -49,7 +49,7 @@ Unit tests
    * - ``lane``
      - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at 780 context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
    * - ``lane_unit``
-     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track).
+     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9).
    * - ``sched_unit``
      - Scheduler of 3 lanes by 12 contexts with behavioural lanes at 4,096 and 4,095.6 cycles per block: every pass starts where the last ended, no dispatch in flight or while waiting, priority, release, wait bound, a lone context five blocks behind the writer (R5).
    * - ``merge_unit``
@@ -75,11 +75,13 @@ Unit tests
    * - ``dma_cmdq``
      - Command queue with six lane models: every outcome and its order, a saturated channel not blocking others (R3), SLVERR on the 65th reservation (P4), flushes on stop, start and time loss in every cycle of a dispatch (P2), reset, and the command queue proof's properties bound in as concurrent SVA.
    * - ``regs_map``
-     - ``nen_regs`` and ``nen_regs_chan`` alone against their headers (SLVERR cases, interrupts, snapshot, commits, reset
-       in mid-write with a read in the first cycle after it), then all 487 registers of the four headers through the
-       top's slave: reset value, access type, writable bits, every word of the first 4 KB of each window, SLVERR
-       outside the windows, misaligned and partial accesses, refused ring, commit, tracking and acquisition writes,
-       full command and job queues, and every reset value again after a core reset with a read in its first cycle.
+     - Scenario ``+scenario=regs_map`` of the shared top-level bench. ``nen_regs`` and ``nen_regs_chan`` alone against
+       their headers on a clock of their own (SLVERR cases, interrupts, snapshot, commits, reset in mid-write with a
+       read in the first cycle after it), and alongside them all 487 registers of the four headers through the top's
+       slave with both bands held in reset: reset value, access type, writable bits, every word of the first 4 KB of
+       each window, SLVERR outside the windows, misaligned and partial accesses, refused ring, commit, tracking and
+       acquisition writes, full command and job queues, and every reset value again after a core reset with a read
+       in its first cycle.
    * - ``regs_system``
      - Registers, time base and DMA together through header offsets: event record in memory, PPS around a phase step, commands and full-queue SLVERR.
    * - ``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``
@@ -140,32 +142,72 @@ Unit tests
      - The same bench with the tone 250 kHz from the carrier. Listed as a known failure, because the notch at its
        narrowest setting removes more than 1 dB of the prompt there.
    * - ``top_lock``
-     - Five C/A channels from 30 to 50 dB-Hz with windows of two dumps: every dump record in host memory against
+     - Scenario ``+scenario=lock`` of the shared top-level bench. Five C/A channels from 30 to 50 dB-Hz with windows
+       of two dumps, each noise tap at an autocorrelation null of its PRN: every dump record in host memory against
        the lane model, and ``cn0``, ``pli``, lock, loss, bit sync, slips, status, maps, pending bits and data-bit
        records bit-exact against the lock reference written from the lock chapter, fed with those dumps. The 45 and
        50 dB-Hz signals leave the band just before the end of their first window, and a channel locked there must
        report the loss at the end of the next window.
    * - ``top_epoch``
-     - Every record of every epoch set in the measurement ring bit-exact against the C epoch and lane models, with the
-       schedule committed before the bands start: epochs 0 and 1 with all 72 channels latched and epochs 2 and 3 with
-       40, a code wrap, dump and epoch on one sample (channels 1, 14 and 37, epoch 1), a band-1 overflow burst in the
-       integrations of epoch 3 (latches invalid, phases exact, fills only inside the burst), a band-1 reset with
-       epoch 4 open (band 1 lost in epochs 4 to 7 while band 0 completes, back after the next commit), a schedule cut,
-       and a scalar to vector switch of channel 13 through the command registers between epochs 2 and 3.
+     - Scenario ``+scenario=epoch`` of the shared top-level bench. Every record of every epoch set in the measurement
+       ring bit-exact against the C epoch and lane models, with the schedule committed before the bands start: epochs
+       0 and 1 with all 72 channels latched and epochs 2 and 3 with 40, a code wrap, dump and epoch on one sample
+       (channels 1, 14 and 37, epoch 1), a band-1 overflow burst in the integrations of epoch 3 (latches invalid,
+       phases exact, fills only inside the burst), a band-1 reset with epoch 4 open (band 1 lost in epochs 4 to 7
+       while band 0 completes, back after the next commit), a schedule cut, and a scalar to vector switch of channel
+       13 through the command registers between epochs 2 and 3.
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
        of 72 scalar channels (R1), and a 2 ms slice of the all-channel run. ``top_time`` replays PPS edges, captures
        and event stamps on the time model, taking each commit in the first cycle of its register write that every
        later observation agrees with. After each reset ``top_reset`` waits for ``BAND_STATUS`` bit 0 before it reads
-       ``BAND_PUBLISHED`` and starts its new tracks three blocks after that block.
+       ``BAND_PUBLISHED`` and starts its new tracks three blocks after that block. Before the band-1 reset it commits
+       an epoch schedule that starts far beyond the run, so an epoch is open, and pushes an acquisition job on a
+       band-1 block far ahead, which must end with status BandReset.
+
+Top-level bench
+---------------
+
+Every top-level test runs on one Verilator build of the bench in ``dv/tb/top_env`` (module ``tb_top``) and picks its
+scenario with ``+scenario=``. A test folder keeps a ``tb.f`` that expands to the shared build, its ``plusargs`` file
+and the scenario's include, and ``dv/run_tests.sh`` builds once for all of them. The build carries every model a
+scenario calls: the lane, front-end, loop, time, acquisition, epoch and lock models, the IF generator and the register
+tables of the C headers. Clock, reset, watchdog, register map, host accesses and channel set-up come from
+``dv/common``. A scenario that was a bench of its own keeps its helpers in a generate block, where a name may mean
+something other than in the shared bench, and it keeps every check and bound it had. The RF drivers, the AXI4-Lite
+host and the memory model take the shared bench's seeds, so a folded scenario sees other clock phases and host
+delays than its old bench did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plusargs
+     - Scenario
+   * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
+     - ``+scenario=cmds``, ``time``, ``axi``, ``reset``, ``r1``, ``50ms``
+     - ``dv/tb/<test>/<test>.svh``
+   * - ``top_smoke``
+     - ``+scenario=smoke``
+     - ``dv/tb/top_smoke/top_smoke.svh``
+   * - ``top_notch``
+     - ``+scenario=notch``
+     - ``dv/tb/top_notch/top_notch.svh``
+   * - ``top_notch_near``
+     - ``+scenario=notch +tone_offset=250000``
+     - ``dv/tb/top_notch/top_notch.svh``
+   * - ``top_acq``
+     - ``+scenario=acq``
+     - ``dv/tb/top_acq/top_acq.svh``
 
 Formal and mutants
 ------------------
 
-Both proofs are bounded. ``make formal`` runs every task at its full depth, outside CI. ``make formal-ci`` runs in CI
-after ``make elab`` and checks the same properties at reduced depths, two tasks at a time. A task that fails, errors
-or ends undecided fails either target. The properties are written once as single-expression assertions for the proof
+The scheduler's ordering properties are proved without a bound, by k-induction, and every other task is bounded.
+``make formal`` runs every task at its full depth, outside CI. ``make formal-ci`` runs in CI after ``make elab`` and
+checks the same properties, the bounded ones at reduced depths, two tasks at a time. A task that fails, errors or ends
+undecided fails either target. The properties are written once as single-expression assertions for the proof
 and once as concurrent SVA, which the unit's testbench runs at full size.
 
 .. list-table::
@@ -178,42 +220,43 @@ and once as concurrent SVA, which the unit's testbench runs at full size.
      - Processor time, full and CI
    * - lane scheduler, two lanes of three contexts, 12-bit block numbers
      - ``order``
-     - no dispatch of a context with a pass in flight, every offer at the context's cursor with the right ``resume``
-     - 16, 10
-     - 3 min 35 s, 38 s
+     - no dispatch of a context with a pass in flight, every offer at the context's cursor with the right ``resume``,
+       with the invariants of ``dv/formal/nen_lane_sched_inv.sv``
+     - no bound (k-induction over 8 cycles), the same in CI
+     - 7 s, 10 s
    * -
      - ``release``
      - no release past a block that a context still needs
      - 12, 10
-     - 3 min 23 s, 42 s
+     - 2 min 27 s, 36 s
    * -
      - ``wait``
      - at most five passes of other contexts ahead of the oldest ready context
-     - 24, not in CI
-     - 4 min 39 s
+     - 24, 22
+     - 4 min 51 s, 2 min 44 s
    * -
      - ``cover``
      - a second pass, a resumed offer, a live release check, a context passed over five times (step 20)
      - 24, 13 without the last
-     - 1 min 23 s, 6 s
+     - 50 s, 5 s
    * - command queue, four channels on two lanes, four store and four status entries
      - ``safety``
      - presentation and flush at the head of each channel's list, at most one outcome per push, refusal exactly
        when full, lane outcomes passed unchanged, status FIFO order, at most two slots per channel
      - 20, 13
-     - 12 min 44 s, 38 s
+     - 12 min 44 s, 32 s
    * -
      - ``cover``
      - a lane outcome in the FIFO (step 12), a late-index rejection (14), a refused push (17), a command presented
        and one flushed with a second of its channel behind it (19), a second command of one channel presented (20),
        and two of one channel flushed (22)
      - 24, 24
-     - 2 min 1 s, 2 min 16 s
+     - 2 min 1 s, 1 min 48 s
 
-The ``wait`` task stays out of the CI slice because its bound is first reached at step 20, and a depth that could see
-it broken costs minutes of processor time. The times were measured on a shared 8-core machine under heavy load, where
-``make formal-ci`` took 5 min 34 s with two tasks at a time (4 min 20 s of processor time). The scheduler chapter
-and the DMA chapter say what each depth reaches.
+The ``wait`` task runs in CI at 22 cycles because its bound is first reached at step 20, so a sixth pass can first
+occur at step 21. The times were measured on a shared 8-core machine under heavy load, where ``make formal-ci`` took
+7 min 47 s with two tasks at a time (6 min 3 s of processor time). The scheduler chapter and the DMA chapter say what
+each depth reaches, and the scheduler chapter what was tried towards proofs without a bound.
 
 ``make mutants`` runs the rows of ``doc/mutants.rst`` for the admitted units, each against
 its named test on a copy of the tree. ``dv/mutants/waived.txt`` holds at most two waivers with their reasons, and
@@ -224,12 +267,21 @@ eqy proof of one row and ``make mutant-miter`` a SymbiYosys miter proof, both ou
 Coverage
 --------
 
-``make coverage`` builds the unit tests again with Verilator's ``--coverage-line`` in ``build/coverage``, runs them
-with the seeds and plusargs of ``make test``, merges their data with ``verilator_coverage`` and prints one row per RTL
-file and the totals over ``rtl/``. The unit tests are the ``dv/tb`` benches whose build does not reach
-``rtl/nen_top.f``. The top-level tests and ``regs_map`` stay out, because each takes 15 to 30 minutes to build, so the
-files only they build are excluded. The target fails if a test fails that ``dv/known_failures.txt`` does not list, if
-an RTL file has neither points nor an exclusion, or if line or branch coverage is below 90%.
+``make test`` builds every ``dv/tb`` bench with Verilator's ``--coverage-line`` and ``--coverage-user`` and writes
+each test's data beside its result, so ``make coverage`` needs no builds of its own. It takes every bench with a
+``tb.f`` that names RTL beyond the packages, unit and top level, merges their data with ``verilator_coverage`` and
+prints one row per RTL file, the totals over ``rtl/`` and every cover point with its hits. Only the tests whose result
+is missing, that passed without data, or whose data are older than a file of their build (the lists under ``tb.f``,
+the files they name and the ``+incdir`` folders) or their ``plusargs`` run again. A test that failed is not run
+again. The ``test.py`` benches build their own models without coverage and stay out.
+
+The shared top-level build counts only ``rtl/top`` and ``rtl/regs``, whose points only the top-level tests reach in
+full, and the bound cover points. ``dv/cover/nen_top_coverage.vlt`` turns coverage off for every other file in that build, because
+instrumenting all of them more than doubled its C++ compile (2,409 against 863 processor seconds), while a unit build
+grows by about a sixth. Every other RTL file is measured by its unit tests.
+The target fails if a test fails that ``dv/known_failures.txt`` does not list, if a test left
+no data, if an RTL file has neither points nor an exclusion, if line or branch coverage is below 90%, or if a cover
+point was never hit and ``dv/known_failures.txt`` does not list it by name.
 
 We count Verilator's own points. A line point is a statement block (a process or function body, a ``case`` item, an
 arm of an ``else if`` chain), and a branch point is one side of an ``if`` or of a ``?:``. A point counts once per
@@ -238,15 +290,91 @@ of the conditions and no branch points in this version.
 
 Every exclusion is a line of ``dv/coverage_exclude.txt`` with its reason: a whole file, a line range, each assertion
 section (from its ``ASSERTIONS`` banner to its ``endif``), or each line matching a pattern. The report goes to
-``build/coverage/report``, with sources annotated by ``verilator_coverage`` where a point was missed.
+``build/coverage``, with sources annotated by ``verilator_coverage`` where a point was missed.
 
-The cover points of this plan (the corner cases named in the rows above) are checked by the directed tests that name
-them. They are not collected as functional coverage, because the benches hold no ``covergroup`` or ``cover property``.
+Cover points
+~~~~~~~~~~~~
+
+The cover points of this plan are ``cover property`` statements. Those on a unit's own signals sit in the unit's
+assertion section. Those that watch the whole block, or a unit whose sources are owned elsewhere, are bound from
+``dv/cover/``: ``nen_top_cover`` into every ``nen_top`` (the shared top-level bench lists ``dv/cover/cover.f``) and
+``nen_acq_cover`` into every ``nen_acq`` (also listed by ``acq_unit``). A hit is one clock edge at which the property
+holds, summed over instances and tests. The last column names the tests meant to reach each point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+     - Event
+     - Test
+   * - ``CoverCommandMidBlock``
+     - ``nen_lane``
+     - a command outcome Applied at a sample that is not the first of its block
+     - ``lane``, ``lane_unit``, ``top_cmds``
+   * - ``CoverWrapDumpLatch``
+     - ``nen_corr_track``
+     - the dump check and the epoch latch of a context on one sample (a dump closes at a code epoch, so the code
+       wraps there too)
+     - ``lane``, ``top_epoch``
+   * - ``CoverScalarToVector``
+     - ``nen_corr_track``
+     - a command switches a scalar context to vector mode after the pass has accumulated a sample of the
+       integration
+     - ``lane``, ``lane_unit``, ``top_cmds``, ``top_epoch``
+   * - ``CoverLatchOverflow``
+     - ``nen_epoch``
+     - an epoch entry latched with the overflow flag (a front-end overflow during a measurement epoch)
+     - ``epoch_unit``, ``top_epoch``
+   * - ``CoverSteerAcrossSecond``
+     - ``nen_time``
+     - a PPS edge of a one-second period after a rate or phase commit since the previous edge or PPS commit
+     - ``time_pps``, ``top_time``
+   * - ``CoverBand0ResetAlone``, ``CoverBand1ResetAlone``
+     - ``nen_top_cover``
+     - a band reset while the core and the other band run and a lane of the band pushed a dump in the last 131,071
+       core cycles, with a valid RF sample at the first sample clock edge after it
+     - ``top_reset``
+   * - ``CoverCoreResetAlone``
+     - ``nen_top_cover``
+     - a core reset while both bands run and a lane pushed a dump in the 131,071 cycles before it, with an
+       AXI4-Lite request in the first cycle after it
+     - ``top_reset``
+   * - ``CoverQueueFull``
+     - ``nen_dma_cmdq``
+     - a command push refused because the queue or the status FIFO is full
+     - ``dma_cmdq``
+   * - ``CoverRingFull``
+     - ``nen_dma_rings``
+     - a record dropped because its host ring is full
+     - ``dma_rings``
+   * - ``CoverErrorResponse``
+     - ``nen_dma_rings``
+     - a write response other than OKAY
+     - ``dma_rings``, ``top_axi``
+   * - ``CoverBand0ResetEpochOpen``, ``CoverBand1ResetEpochOpen``
+     - ``nen_epoch``
+     - a band reset with an epoch open in the gatherer
+     - ``epoch_unit``, ``top_epoch`` and ``top_reset`` (band 1)
+   * - ``CoverCaptureWaitBandReset``
+     - ``nen_acq_cover``
+     - a band reset while a capture waits for a block of that band
+     - ``acq_unit``, ``top_reset``
+   * - ``CoverBandResetEpochCapture``
+     - ``nen_top_cover``
+     - a band reset with an epoch open and a capture waiting on that band
+     - ``top_reset``
+   * - ``CoverAcqDetected``, ``CoverAcqNotDetected``, ``CoverAcqLate``, ``CoverAcqBandReset``,
+       ``CoverAcqNoSnapshot``
+     - ``nen_acq_cover``
+     - a result record of each outcome: Done with and without detection, Late, BandReset and NoSnapshot
+     - ``acq_unit``
 
 Long runs
 ---------
 
-These targets measure figures that do not fit the CI time. ``make test`` runs a fixed slice of each.
+These targets measure figures that do not fit the CI time. ``make test`` runs a fixed slice of each. The top-level
+targets build the shared bench again at ``-Os`` in ``build/long``, once for all of them.
 
 * ``make acq-trials``: the 500 seeded acquisition trials at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
   every result bit-exact against the model and the decision agreement with the NumPy float search.

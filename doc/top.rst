@@ -76,7 +76,8 @@ for restarts and time losses cover that case. The time loss reaches the band's l
 cycle, and no epoch is offered to the band from the next cycle on, so every epoch from before the loss has entered
 the lane's slice by the cycle of the loss. The slice presents it, and a second one if it holds two, without a gap
 from the cycle after the loss until the lane takes them. The lane serves the loss for each of its contexts before any
-commit and grants no start while an epoch is at its port or taken and not yet accounted. Every epoch from before the
+commit, and after a loss grants no start while an epoch is at its port or taken and not yet accounted, until the
+first cycle in which neither holds. Every epoch from before the
 reset is therefore accounted with the band's old contexts absent, whenever the restart commits arrive, and the lane
 is free for the first epoch after the next epoch commit.
 
