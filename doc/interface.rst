@@ -4,9 +4,10 @@ Nenana-GNSS interface
 Nenana-GNSS takes two RF bands of complex 4-bit samples at 48 MS/s, each on its own sample clock, and runs everything
 after the front-end FIFOs on one 384 MHz core clock. The host programs the block through a 32-bit AXI4-Lite slave and
 receives every result as a 64-byte record written by a 128-bit AXI4 master into rings in host memory. This document
-specifies what is seen at the ports and registers. The unit chapters (front end, sample memory, code generation,
-lanes, loop engine, lock detection, epoch gatherer, acquisition, time base, records and DMA, registers) give the
-exact arithmetic behind each record.
+specifies what is seen at the ports and registers, and what happens where two requests meet on one register, channel,
+ring or resource. The unit chapters (front end, sample memory, code generation, lanes, loop engine, lock detection,
+epoch gatherer, acquisition, time base, records and DMA, registers) give the exact arithmetic behind each record, and
+where a rule below names a chapter and section, the definition there is part of this interface.
 
 Ports
 -----
@@ -71,17 +72,17 @@ Ports
      - in, out
      - structs
      - ``clk_i``
-     - register slave
+     - register slave, 32-bit address and data, protection bits not checked
    * - ``axi_req_o``, ``axi_rsp_i``
      - out, in
      - structs
      - ``clk_i``
-     - record master, write channels only
+     - record master, 64-bit address, 128-bit data, 4-bit ID. Only the AW, W and B channels are present.
    * - ``event_i``
      - in
      - 4
      - async
-     - IMU data-ready and external time marks
+     - IMU data-ready and external time marks. Each level must be held for at least two core cycles to be seen.
    * - ``pps_o``
      - out
      - 1
@@ -91,7 +92,8 @@ Ports
      - out
      - 32
      - ``clk_i``
-     - quantization error of the latest PPS edge, 2^-32 sample, updated in the edge cycle and held until the next
+     - quantization error of the latest PPS edge, 2^-32 sample, updated in the edge cycle and held until the next.
+       It saturates at 0xFFFFFFFF when the residual is one sample or more.
    * - ``irq_o``
      - out
      - 6
@@ -115,25 +117,54 @@ and RF samples arriving meanwhile are dropped and counted.
    * - ``sample_rst_ni[b]``
      - The whole FIFO of band b resets, both pointers and both synchronizer chains, through a reset synchronized into
        the core. Writes are held until the core side has left reset. The core raises the sticky band-discontinuity
-       status and interrupt from the reset event itself, increments the band generation number carried in every record
-       of the band, flushes the band's ring and stops every channel of the band with a time-lost status. The sample
-       counter restarts at zero. Software restarts the channels.
+       status and interrupt from the reset event itself (``BAND_STATUS`` bit 1 and channel-block interrupt bit b),
+       increments the band generation number carried in every record of the band, flushes the band's ring and stops
+       every channel of the band with a time-lost status. The band's commands are flushed and its capture jobs end
+       with status BandReset (see Commands and the acquisition chapter, section Band reset, late capture, reuse and no
+       snapshot), and open epochs complete with the band absent (see Measurement epochs). The sample counter and
+       ``FE_DROPPED`` restart at zero. Software restarts the channels.
    * - ``rst_ni``
      - Every core unit resets. Both FIFOs reset their read sides and, through a synchronized reset, their write
        pointers. Samples arriving during the reset are dropped and counted in the sample domain. After the reset the
-       core adopts the first index it pops and carries no history. Host memory is not touched.
+       core adopts the first index it pops and carries no history, so record indices continue the band's count. Every
+       register takes its reset value, every ring is idle with zero pointers, and the command queue, its status FIFO
+       and the acquisition queue are empty. The memory-code RAM keeps its words. Host memory is not touched.
+
+The AXI4-Lite slave takes a transfer in the first cycle after ``rst_ni`` rises. A slave transaction that a core reset
+interrupts is abandoned without a response, and the master must raise it again. The AXI4 master abandons its bursts in
+flight in the same way, so an address may be left without all its data beats and a burst without its response. The
+host memory and interconnect must therefore be reset with ``rst_ni``, as AXI requires of both ends of one interface,
+and must return no response after the reset for a burst issued before it. A band reset never affects either AXI port.
 
 Samples and time
 ----------------
 
-Time is counted in samples. The sample counter of a band increments on every sample clock edge, whether or not the RF
-chip marks the sample valid, and every FIFO entry carries the full 64-bit index with the sample and its valid bit. The
+Time is counted in samples. The sample captured on the first rising edge of ``sample_clk_i[b]`` after
+``sample_rst_ni[b]`` is released has index 0. The sample counter of a band increments on every sample clock edge,
+whether or not the RF chip marks the sample valid, and every FIFO entry carries the full 64-bit index with the sample and its valid bit. The
 core never invents an index. A popped index that is not the previous one plus one marks a FIFO overflow, and a sample
 with valid low marks a front-end gap. Both reach the ring as zero samples and set flags on their block, so time stays
 exact and every dump or latch built from that block is marked invalid.
 
+The first entry that a front end pops after a core or band reset, and any entry whose index lies more than 8,192
+samples (the ring's size) after the previous one, restarts the band's ring. The ring is flushed (``RING_FLUSHES``) and
+the indices from the start of the entry's block up to the entry are filled with overflow samples. A restart other than
+the first after a reset is counted in ``FE_RESTARTS``. The front-end chapter (section Sequencer) defines this exactly.
+
 A ring sample is one byte, ``{Q[3:0], I[3:0]}``, both two's complement. Block b of a band holds indices 512 b to
-512 b + 511.
+512 b + 511. ``BAND_PUBLISHED`` holds the newest complete block while ``BAND_STATUS`` bit 0 is set.
+
+Register bus
+------------
+
+The slave serves one transaction at a time through the address decoder of the top level, which passes it to one of
+four register blocks of 64 KB each (``nen_regs`` at 0x0_0000, the channel block at 0x1_0000, acquisition at 0x2_0000
+and tracking at 0x3_0000). Every register is one aligned 32-bit word written with all four strobes. The registers
+chapter lists every register and field, and its section Bus behaviour gives the handshake, the response timing and
+every case that answers SLVERR. An address in no window answers SLVERR from the decoder with read data zero.
+
+Each interrupt line is a level, high while an enabled status bit of its block is set. Status bits are sticky and
+cleared by writing ones, and every enable resets to zero.
 
 Records
 -------
@@ -149,13 +180,15 @@ Every record is 64 bytes, four 128-bit beats, and starts with a common header in
      - record type: 0x01 dump, 0x02 epoch, 0x03 channel latch, 0x04 event, 0x05 acquisition result, 0x06
        acquisition bins, 0x07 data bits
    * - 15:8
-     - source: channel, acquisition job or event input
+     - source: channel, acquisition job tag or event input (zero in an epoch record)
    * - 31:16
-     - sequence number, per ring, incrementing by one per record produced (a dropped record leaves a gap)
+     - sequence number of the ring, see Rings
    * - 32
      - valid: no gap, overflow or overrun touched the samples behind the record
    * - 33, 34, 35, 36
      - gap, overflow, overrun, blanked
+   * - 38:37
+     - record-specific (the channel mode in dump and channel latch records)
    * - 39
      - band
    * - 47:40
@@ -177,56 +210,311 @@ The layouts of beats 1 to 3 for each record type are given in the chapter of the
    * - 0x01
      - correlator dump
      - 0, dumps
-     - records and DMA chapter
+     - records and DMA chapter, section Dump record
    * - 0x02, 0x03
      - epoch and channel latch, one epoch record followed by 72 latch records
      - 1, measurement
-     - epoch gatherer chapter
+     - epoch gatherer chapter, section Records
    * - 0x04
      - event
      - 1, measurement
-     - time base chapter
+     - time base chapter, section Events
    * - 0x05, 0x06
      - acquisition result and bin peaks, the bin records ahead of the result
      - 2, acquisition
-     - acquisition chapter
+     - acquisition chapter, section Records
    * - 0x07
      - data bits
      - 3, data bits
-     - lock detection chapter
+     - lock detection chapter, section Data-bit record
+
+Rings
+-----
+
+Ring r occupies 2^n bytes from a 64-byte aligned base (``RING_BASE``), with n from 7 to 31 (``RING_SIZE``).
+``RING_WR_PTR`` and ``RING_RD_PTR`` are byte offsets into the ring and multiples of 64. The host owns the records from
+the read pointer up to the write pointer, and software keeps the read pointer below 2^n. The ring is full when one
+more record would make the two pointers equal, so it holds at most 2^n / 64 - 1 records.
+
+A ring is idle, running or halted (``RING_STATUS``). Setting the enable of an idle ring that is not busy makes it
+running and clears its write pointer, sequence number, drop count and error. Clearing the enable makes the ring idle.
+Records already taken are still written and published, and ``RING_STATUS`` bit 2 (busy) stays set until they are.
+
+Each record taken for a running or halted ring gets the ring's next 16-bit sequence number, which
+wraps. It is then written if the ring is running, the host ring is not full and, for a dump, the ring's staging area
+of 16 records has room. Otherwise it is dropped, counted in ``RING_DROPPED`` and signalled by interrupt bit 8 + r, and
+the sequence gap shows where. A record for an idle ring is discarded without a number or a count. A dump is never
+held, so dumps are the only records dropped for a full staging area. Every other source waits while its ring's
+staging area is full. An epoch set that the epoch gatherer drops for lack of room never reaches the ring, takes no
+sequence numbers and is counted in ``EPOCH_DROPPED`` instead (see Measurement epochs).
+
+The master writes a ring as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - burst
+     - one to four records of one ring (4 to 16 beats), never across a 4 KB boundary or the end of the ring
+   * - ``aw_id``
+     - ring number
+   * - ``aw_len``, ``aw_size``, ``aw_burst``
+     - 4 x records - 1, 4 (16 bytes), INCR
+   * - ``aw_cache``, ``aw_prot``
+     - 0011, 010
+   * - write data
+     - in address order, no beat before its burst's address handshake, ``w_strb`` all ones, ``w_last`` on the last
+       beat
+   * - outstanding
+     - at most four bursts from address to response
+   * - ``b_ready``
+     - high in every cycle after reset
+   * - publication
+     - an OKAY or EXOKAY response moves ``RING_WR_PTR`` past the burst's records and sets interrupt bit 4 + r. The
+       write pointer never covers a byte whose burst has not been answered.
+   * - error
+     - a SLVERR or DECERR response halts the ring (state 2, interrupt bit 12 + r). The write pointer stays at the
+       start of the failing burst, ``RING_STATUS`` bits 5:4 keep the response, and every record taken but not
+       published is counted as dropped. Up to two bursts already formed may still be written, and no later response
+       of the ring publishes anything. Other rings carry on. Software clears the enable, waits for the ring to be
+       idle and not busy, resets the read pointer and enables the ring again.
+
+Responses of one ring arrive in order because its bursts share an ID, and responses of different rings may arrive in
+any order. The records and DMA chapter gives the staging and arbitration behind these rules.
+
+Records of one ring appear in the order in which they were produced.
+
+* Dump ring: the dumps of one channel are in dump order, and the order between channels is free.
+* Measurement ring: each set is in order (epoch record, then channels 0 to 71), sets are in epoch order and event
+  records are in event order. Event records can fall between the records of a set, so software ties a latch record to
+  its set by the epoch number in beat 1.
+* Acquisition ring: jobs finish in push order, each with its bin records (none for a job that ends without a search)
+  followed by its result record.
+* Data-bit ring: the records of one channel are in bit order, and the order between channels is free.
+
+Commands
+--------
+
+The host writes a command into the ``CMD_*`` registers and pushes it with a write of ``CMD_PUSH``. The registers keep
+their values after the push. A command names a channel and a sample index n of the channel's band, and may carry:
+
+* a new carrier base step (``CMD_CTRL`` bit 8 set) and a new code base step (bit 9), in force from the advance of
+  sample n to n + 1,
+* a carrier phase adjustment and a code phase adjustment, added at sample n (a zero adjustment changes nothing),
+* a new mode (bit 10 with bits 13:12), in force from sample n.
+
+The lane chapter (sections Events on one sample and Modes) defines what each does, and in which order a command,
+a dump, an epoch latch and a loop update on one sample take effect. In short, the command acts first. A mode change
+leaves the integration in progress running, and its dump carries the mode in force at the dump. So a switch from
+scalar to vector mode mid-integration produces a vector dump that waits for no loop update.
+
+Every push that is not refused produces exactly one outcome in the status FIFO (``CMD_STATUS``, its tag and
+``CMD_STATUS_INDEX``, the command's sample index), which stays at the head until it is popped. Interrupt bit 16 is set
+for every outcome and bit 17 for every outcome other than applied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - When
+   * - push answers SLVERR, no outcome
+     - every one of the 64 status entries is reserved. Each push that is not refused reserves one until its outcome
+       is popped.
+   * - 4 bad channel
+     - at the push, channel 72 or above
+   * - 3 adjustment over two chips
+     - at the push, a code adjustment below -2^49 or above 2^49 (2^-48 chip). Also at sample n when the chip window
+       cannot follow the move (lane chapter, section Chip window), and the command then changes nothing.
+   * - 2 not after the previous command
+     - at the push, an index not above that of the channel's previous accepted command
+   * - 5 channel stopped
+     - the channel is not running when its lane takes the command
+   * - 1 late
+     - the lane has already loaded sample n when the command reaches its shadow slot. The command changes nothing.
+   * - 0 applied
+     - the command took effect at sample n. The outcome appears once the lane has processed the pass that holds n.
+   * - 6 flushed
+     - a start or stop commit of the channel, a reset of its band or an overrun that stopped it came first (see
+       Requests that meet)
+
+The push checks run in the order of the table. A channel holds at most two commands in its lane's shadow slots, and
+the queue keeps further commands of that channel waiting without holding back any other channel. A channel therefore
+takes at most two commands in one pass (a block, or the part of a block before or after a scalar or hybrid dump), and
+a later command whose sample lies in that pass is late.
+
+A command for a running channel is always late when n lies before the first sample (512 B) of the channel's current
+track. Otherwise
+whether it is applied or late depends on core timing, and both are correct outcomes. Verification checks that an
+applied command took effect exactly at n, bit for bit, and that a late one changed nothing. The order of outcomes
+between commands is free, except that the flushed outcomes of one channel keep push order.
+
+Channels
+--------
+
+A channel is configured through the staging registers of the channel block and ``CH_COMMIT``, which names the channel
+and an action. One commit is handled at a time, and a commit while ``CH_COMMIT_STATUS`` bit 0 (busy) is set answers
+SLVERR. Each commit raises the channel's generation, which ``CH_COMMIT_STATUS`` reports and every later dump, latch
+and data-bit record of the channel carries, and resets the channel's loop-filter state (loop engine chapter, section
+Commits and generations).
+
+* A start names a block B. The channel's first sample is 512 B, with the state of the lane chapter, section Start,
+  stop and flags. The channel waits until the ring publishes block B. A start on a block that the ring has already
+  overwritten, or is about to, stops on its first pass, whose dumps carry the overrun flag.
+* An update replaces the tap offsets and the code periods per integration from the first pass of the channel loaded
+  after the lane takes it. That sample is a block start or the resume after a dump, and it depends on core timing.
+* A stop disables the channel.
+
+A channel also stops when its band is reset (time lost) and when it reaches a block that the ring writer overwrote
+(overrun). Neither raises the generation. Dumps of an old generation that reach the loop engine after a commit are
+dropped and counted in ``LOOP_STALE`` (channel-block interrupt bit 4).
+
+The accumulators cannot wrap within 2^31 / 80 samples (26,843,545, about 559 ms at 48 MS/s), which covers the 20 ms
+that the requirements set. Software keeps the integration (code periods per integration times the code period)
+within that length.
 
 Measurement epochs
 ------------------
 
-Epochs are scheduled on band-0 sample indices, with a first index and a period of at least 1 ms. Band 1 latches at
-the band-0 index plus a programmable offset. Every lane accounts for each of its contexts at every epoch, with a latch
-for a context whose pass covers the epoch sample and an absent entry, with its reason, for a context that is disabled,
-stopped or not yet started there. An epoch therefore completes with exactly 72 entries. A new epoch that finds the
-previous one not yet drained is dropped and counted, and raises an interrupt.
+Epochs are scheduled on band-0 sample indices, with a first index and a period. Band 1 latches at the band-0 index
+plus a programmable offset. Software sets a period of at least 48,000 samples (1 ms), which the registers do not
+check. Every lane accounts for each of its contexts at every epoch, with a latch for a context whose pass covers the
+epoch sample and an absent entry, with its reason, for a context that is disabled, stopped or not yet started there.
+An epoch therefore completes with exactly 72 entries.
+
+A set leaves for the measurement ring only when the ring is running with at least 121 free records (the 73 of the set
+and a reserve). Otherwise the whole set is dropped, counted in ``EPOCH_DROPPED`` and signalled by tracking interrupt
+bit 0. A measurement ring of 4 KB can therefore never take a set, and it must be 8 KB or larger. A new epoch that
+finds the previous one not yet drained is dropped and counted in the same way.
 
 A band reset completes every open epoch with absent entries for the contexts of that band. From then on the band is
-reported absent in every epoch until software commits a new band-1 epoch offset (for band 1) or a new epoch schedule
-(for band 0), so an epoch sample that the restarted band will not reach for a long time never holds the gatherer.
-Epochs of the other band keep completing, because the lanes of an absent band are neither offered an epoch nor
-waited for (see the top-level chapter).
+reported absent (``EPOCH_BANDS``) in every epoch until software commits a new band-1 epoch offset (for band 1) or a
+new epoch schedule (for band 0), both through ``TIME_COMMIT`` bit 3, so an epoch sample that the restarted band will
+not reach for a long time never holds the gatherer. Epochs of the other band keep completing, because the lanes of an
+absent band are neither offered an epoch nor waited for (see the top-level chapter).
+
+An epoch commit while an epoch is still being handed to the lanes cuts that epoch short. Its missing entries are
+written as absent with the reason cut, and its epoch record has beat 0 bit 55 set. The epoch gatherer chapter gives
+the record fields and every absent reason.
+
+PPS and events
+--------------
+
+The time base counts band-0 samples with a 32-bit fraction. The PPS fires on the first core cycle at which the time
+base reaches the commanded instant plus the PPS offset, and ``pps_error_o`` and ``PPS_ERROR`` give the residual in
+2^-32 sample, below one core cycle of time in steady running. The time base chapter (sections Time base and PPS)
+defines every cycle of it, including the delay from a commit to its effect. Its section Steering across an instant
+gives the outcome of each rate change and phase step that meets a PPS instant. No instant fires twice, and an instant
+that a forward step passes still fires, with a saturated residual and ``PPS_STATUS`` bit 0 set when the overshoot is a
+sample or more. While PPS is disabled (``TIME_CTRL`` bit 0 clear at the last PPS commit) no edge fires.
+
+An enabled event input records each selected edge with the time base of the cycle in which its synchronizer first
+captured the new level, exactly (time base chapter, section Events). Each input holds one pending record, and an edge
+that finds it pending is dropped, counted in ``EVENT_DROPPED`` and signalled by interrupt bit 2. The event count in
+the record then shows a gap.
+
+Acquisition
+-----------
+
+The acquisition block queues up to four jobs behind the running one and runs them in push order. A push into a full
+queue, or of an illegal job, answers SLVERR and changes nothing. Each job writes its bin records and then its result
+record, which carries the sample index actually captured. The acquisition chapter defines the jobs, the legality
+rules, the capture and search, the records, and the outcomes of a late capture (the named block has left the ring),
+a band reset and a reuse job without a snapshot.
 
 Requests that meet
 ------------------
+
+Where two requests meet on one register, channel, ring or resource, the outcome is the one below, or the order is
+free and every outcome listed is correct.
 
 .. list-table::
    :header-rows: 1
 
    * - Requests
      - Outcome
-   * - a host command and the pass that covers its sample
-     - The command is late if the context RAM arbiter sees it after the pass covering its sample was loaded, and is
-       then returned with a late status. Otherwise it is applied at its sample.
+   * - an AXI4-Lite read and write waiting together, to one address or not
+     - They are served one after the other, alternately while both kinds keep waiting. Which of a read and a write
+       that arrive in the same cycle goes first is free, so a read of the address being written returns the old or
+       the new value.
+   * - a hardware event and a host write of ones to its W1C status bit in one cycle
+     - The bit stays set.
+   * - a host read and a hardware update of a multi-word value
+     - ``FE_CFG_INDEX`` and ``BAND_PUBLISHED``: a read of the low word captures the high word, so the pair read low
+       first is consistent. ``TIME_NOW`` changes only at a write of ``TIME_CAPTURE``, so a read after the capture's
+       response returns that capture. The PPS words change only at an edge, so a set read between two reads of
+       ``PPS_COUNT`` that agree belongs to one edge. The front-end statistics are consistent while
+       ``FE_SNAPSHOT`` holds them.
+   * - a front-end commit while an earlier one is still pending
+     - The newer settings replace the pending ones, and the next entry popped adopts them.
+   * - a channel commit or a coefficient write while the previous one is busy
+     - SLVERR, with no effect.
+   * - a write of a staging register after a channel commit, front-end commit, command push, job push or
+       coefficient write
+     - The commit, push or write copied the staged values before its response, so the new value affects only the
+       next one.
+   * - a coefficient write and a dump of the same channel
+     - The dump uses one coefficient set whole, the old or the new.
    * - a loop update and a commit of the same channel
-     - The commit raises the generation, so the update is dropped as stale.
-   * - a stop or start commit and commands of that channel
-     - Every queued and shadowed command of the channel is returned with a flushed status, and the channel's
-       previous-command index is cleared.
+     - The commit raises the generation. An update that the lane receives after the commit is dropped as stale, and
+       whether a dump of the old track in flight at the commit still updates the old track is free. The new track
+       starts from the reset loop state either way.
+   * - two commands for one channel
+     - They must name increasing samples, or the later one is rejected at the push (code 2). At most two take
+       effect in one pass of the channel, and a further one whose sample lies in that pass is late.
+   * - a command and the pass that covers its sample
+     - Applied at its sample if it reaches a shadow slot before the lane loads that sample, late otherwise. Both are
+       correct unless the sample lies before the channel's first sample, which is always late.
+   * - a command, a code wrap, a dump and an epoch latch on one sample
+     - The command first, then the dump check, then the epoch latch, then the accumulation of the sample (lane
+       chapter, section Events on one sample).
+   * - a start or stop commit, or a band reset, and commands of that channel
+     - Every command still in the queue or in the channel's shadow slots is returned flushed, and the channel's
+       previous-command index is cleared. A command already handed to the lane but not yet in a slot is answered by
+       the lane: stopped after a stop or a band reset, and judged against the new track after a start. A command
+       whose push is being decided at that moment may be flushed or kept. Every command receives exactly one
+       outcome.
    * - a command push and a full status FIFO
-     - A status entry is reserved at every push. A push that finds no free entry, or a full queue, gets SLVERR.
+     - A status entry is reserved at every push. A push that finds all 64 reserved gets SLVERR and leaves no trace.
+   * - a start commit and a reset of the channel's band
+     - The start is either stopped by the reset, with the channel left stopped, or takes effect on the band's new
+       sample count. Which one is free, so software restarts a band's channels after the band's reset is seen.
+   * - a host write of the memory-code RAM and a channel or job that reads the same words
+     - Not allowed. Software changes a code only while no channel or acquisition job uses it.
+   * - a record and a full host ring
+     - The record is dropped, counted and leaves a sequence gap. An epoch set is dropped whole before it reaches the
+       ring (see Measurement epochs).
+   * - a record and a write of ``RING_RD_PTR``
+     - The record is judged against the old or the new read pointer, so it may be dropped as if the ring were still
+       full.
+   * - a record and a halted ring
+     - The record is dropped and counted.
+   * - a ring's enable cleared while records of it are staged or in flight
+     - They are still written and published, and the ring stays busy until then. Its base and size cannot be written,
+       and its enable cannot be set, while it is busy (SLVERR).
    * - dumps of two channels
      - Their order in the dump ring is free. Dumps of one channel are in dump order.
+   * - event records and an epoch set in the measurement ring
+     - Event records may fall between the records of a set.
+   * - two event inputs in one cycle
+     - Both are recorded, in either order.
+   * - an event edge and a pending record of the same input
+     - The edge is dropped and counted.
+   * - an epoch commit and an epoch being handed to the lanes
+     - The epoch is cut short (see Measurement epochs).
+   * - a PPS commit and a PPS edge
+     - The old target decides the cycle after the commit strobe, no edge fires in the next three, and the new values
+       decide from then on. The commit replaces an instant that the edge had just advanced (time base chapter,
+       section PPS).
+   * - a phase step or rate change and a PPS instant
+     - As the time base chapter, section Steering across an instant, gives for each case.
+   * - a front-end overflow or gap and an epoch or integration
+     - The flags are kept per block. A dump whose integration took a sample of a flagged block carries the flag and
+       is invalid, and so is a latch whose running integration or epoch-sample block is flagged. The sample index is
+       never shifted.
+   * - a ring slot still held and the ring writer
+     - The writer overwrites it, marks the block overrun and counts it in ``RING_OVERRUNS`` (channel-block interrupt
+       bit 2 + band). A channel that reaches the block stops, and its dumps from that block carry the overrun flag.
+   * - an acquisition push and a reset of the job's band
+     - A capture job of that band ends with status BandReset or captures from the band's new sample count. Which one
+       is free when the push and the reset are close together.

@@ -175,7 +175,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``EVENT_CTRL``
      - RW
      - 0
-     - 3:0 input enables, 9:8 to 15:14 edge of inputs 0 to 3 (0 rising, 1 falling, 2 both)
+     - 3:0 input enables, 9:8 to 15:14 edge of inputs 0 to 3 (0 rising, 1 falling, 2 both, 3 none)
    * - 0x204
      - ``EVENT_DROPPED``
      - ROV
@@ -271,7 +271,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``CMD_PUSH``
      - WO
      -
-     - any write pushes the command held in ``CMD_*``, SLVERR when the queue is full
+     - any write pushes the command held in ``CMD_*``, SLVERR when every status entry is reserved
    * - 0x428
      - ``CMD_LEVEL``
      - ROV
