@@ -125,7 +125,7 @@ row whose test does not exist yet says so.
      - A four-block all-coherent job of 8,192 points reaches (4 x 8,192)^2 x 98 = 1.05e11, above 2^36, and each
        coherent component reaches 229,376, beyond 16 bits.
      - The coherent-sum RAM holds 2 x 20 bits per point and the non-coherent accumulator is 38 bits.
-     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, peak 0.92 x 2^37). Note that with rotation a point can reach 8 x sqrt(2), so the bound is |S|^2 <= 2^37, still inside 38 bits.
+     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, peak 0.92 x 2^37). Note that with rotation a point can reach 8 x sqrt(2), so the bound is ``|S|^2 <= 2^37``, still inside 38 bits.
    * - A1
      - medium
      - A lane with no context to latch took each epoch as soon as it was offered, so the schedule ran ahead of the

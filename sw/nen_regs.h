@@ -172,6 +172,7 @@
 #define NEN_EVENT_EDGE_RISING 0u
 #define NEN_EVENT_EDGE_FALLING 1u
 #define NEN_EVENT_EDGE_BOTH 2u
+#define NEN_EVENT_EDGE_NONE 3u
 #define NEN_REG_EVENT_DROPPED 0x0204u
 #define NEN_REG_EVENT_DROPPED_ACCESS NEN_ACCESS_ROV
 #define NEN_REG_EVENT_DROPPED_RESET 0x00000000u
@@ -347,9 +348,9 @@
 #define NEN_REC_FLAG_OVERRUN (1u << 3)
 #define NEN_REC_FLAG_BLANKED (1u << 4)
 #define NEN_REC_FLAG_BAND (1u << 7)
-#define NEN_REC_FLAGS_SPARE(f) (((f) >> 5) & 3u)
+#define NEN_REC_FLAGS_SPECIFIC(f) (((f) >> 5) & 3u) /* channel mode in dump and latch records */
 #define NEN_REC_FLAGS_BAND_GEN(f) (((f) >> 8) & 0xffu)
-#define NEN_REC_FLAGS_RESERVED(f) ((f) >> 16)
+#define NEN_REC_FLAGS_RECORD(f) ((f) >> 16) /* defined with each record type */
 
 /* REGISTER LISTS, one entry per register name */
 #define NEN_REGISTERS(X) \
