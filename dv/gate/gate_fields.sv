@@ -7,48 +7,42 @@ module gate_fields;
     return 0;
   endfunction
 
-  initial begin
-    axil_rsp_t axil_rsp;
-    axi_req_t  axi_req;
+  function automatic void define(string name, int unsigned value);
+    $display("`define GATE_%s %0d", name, value);
+  endfunction
 
+  // The field alone set in a cleared struct
+`define GATE_FIELD(NAME, TYPE, FIELD) \
+  begin \
+    automatic TYPE value = '0; \
+    value.FIELD = 1'b1; \
+    define(NAME, lowest(256'(value))); \
+  end
+
+  initial begin
     // WIDTHS
-    $display("`define GATE_AXIL_REQ_BITS %0d", $bits(axil_req_t));
-    $display("`define GATE_AXIL_RSP_BITS %0d", $bits(axil_rsp_t));
-    $display("`define GATE_AXI_REQ_BITS %0d", $bits(axi_req_t));
-    $display("`define GATE_AXI_RSP_BITS %0d", $bits(axi_rsp_t));
-    $display("`define GATE_BANDS %0d", NEN_CFG_SMALL.bands);
-    $display("`define GATE_EVENTS %0d", NEN_CFG_SMALL.event_inputs);
-    $display("`define GATE_RAIL_BITS %0d", SampleRailWidth);
-    $display("`define GATE_PPS_ERROR_BITS %0d", PpsErrorWidth);
+    define("AXIL_REQ_BITS", $bits(axil_req_t));
+    define("AXIL_RSP_BITS", $bits(axil_rsp_t));
+    define("AXI_REQ_BITS", $bits(axi_req_t));
+    define("AXI_RSP_BITS", $bits(axi_rsp_t));
+    define("BANDS", NEN_CFG_SMALL.bands);
+    define("EVENTS", NEN_CFG_SMALL.event_inputs);
+    define("RAIL_BITS", SampleRailWidth);
+    define("PPS_ERROR_BITS", PpsErrorWidth);
 
     // AXI4-LITE RESPONSE
-    axil_rsp = '0;
-    axil_rsp.aw_ready = 1'b1;
-    $display("`define GATE_AXIL_AW_READY %0d", lowest(256'(axil_rsp)));
-    axil_rsp = '0;
-    axil_rsp.w_ready = 1'b1;
-    $display("`define GATE_AXIL_W_READY %0d", lowest(256'(axil_rsp)));
-    axil_rsp = '0;
-    axil_rsp.b_valid = 1'b1;
-    $display("`define GATE_AXIL_B_VALID %0d", lowest(256'(axil_rsp)));
-    axil_rsp = '0;
-    axil_rsp.ar_ready = 1'b1;
-    $display("`define GATE_AXIL_AR_READY %0d", lowest(256'(axil_rsp)));
-    axil_rsp = '0;
-    axil_rsp.r_valid = 1'b1;
-    $display("`define GATE_AXIL_R_VALID %0d", lowest(256'(axil_rsp)));
+    `GATE_FIELD("AXIL_AW_READY", axil_rsp_t, aw_ready)
+    `GATE_FIELD("AXIL_W_READY", axil_rsp_t, w_ready)
+    `GATE_FIELD("AXIL_B_VALID", axil_rsp_t, b_valid)
+    `GATE_FIELD("AXIL_AR_READY", axil_rsp_t, ar_ready)
+    `GATE_FIELD("AXIL_R_VALID", axil_rsp_t, r_valid)
 
     // AXI4 MASTER
-    axi_req = '0;
-    axi_req.aw_valid = 1'b1;
-    $display("`define GATE_AXI_AW_VALID %0d", lowest(256'(axi_req)));
-    axi_req = '0;
-    axi_req.w_valid = 1'b1;
-    $display("`define GATE_AXI_W_VALID %0d", lowest(256'(axi_req)));
-    axi_req = '0;
-    axi_req.b_ready = 1'b1;
-    $display("`define GATE_AXI_B_READY %0d", lowest(256'(axi_req)));
+    `GATE_FIELD("AXI_AW_VALID", axi_req_t, aw_valid)
+    `GATE_FIELD("AXI_W_VALID", axi_req_t, w_valid)
+    `GATE_FIELD("AXI_B_READY", axi_req_t, b_ready)
     $finish;
   end
+`undef GATE_FIELD
 
 endmodule
