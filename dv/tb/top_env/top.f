@@ -12,15 +12,7 @@
 +incdir+dv/tb/top_lock
 +incdir+dv/tb/regs_map
 -f rtl/nen_top.f
-dv/gen/nen_gen.c
-dv/gen/nen_gen_dpi.c
-dv/gen/nen_gen_dpi.sv
-dv/model/nen_model_lane.c
-dv/model/nen_model_code.c
-dv/model/nen_model_fe.c
-dv/model/nen_model_loop.c
-dv/model/nen_model_dpi.c
-dv/model/nen_model_dpi.sv
+-f dv/model/nen_model.f
 dv/model/nen_model_time.c
 dv/model/nen_model_time_dpi.sv
 dv/model/nen_model_epoch.c
