@@ -1,4 +1,4 @@
 -f rtl/nen_common.f
-dv/tb/common_fifo_sync/tb_fifo_sync_checker.sv
+dv/common/nen_stream_checker.sv
 dv/tb/common_fifo_sync/tb_common_fifo_sync.sv
 --top-module tb_common_fifo_sync

@@ -25,49 +25,10 @@ module tb_common_fifo_sync;
     if (cycles > 2 * Cycles) $fatal(1, "watchdog: %0d cycles", cycles);
   end
 
-  tb_fifo_sync_checker #(
-      .data_t(record_t),
-      .DEPTH (4)
-  ) u_four (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_percent (in_percent),
-      .out_percent(out_percent),
-      .checking   (checking)
-  );
-
-  tb_fifo_sync_checker #(
-      .data_t(logic [8:0]),
-      .DEPTH (3)
-  ) u_three (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_percent (in_percent),
-      .out_percent(out_percent),
-      .checking   (checking)
-  );
-
-  tb_fifo_sync_checker #(
-      .data_t(logic [99:0]),
-      .DEPTH (1)
-  ) u_one (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_percent (in_percent),
-      .out_percent(out_percent),
-      .checking   (checking)
-  );
-
-  tb_fifo_sync_checker #(
-      .data_t(logic [4:0]),
-      .DEPTH (16)
-  ) u_sixteen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_percent (in_percent),
-      .out_percent(out_percent),
-      .checking   (checking)
-  );
+  nen_stream_checker #(.data_t(record_t), .DEPTH(4)) u_four (.*);
+  nen_stream_checker #(.data_t(logic [8:0]), .DEPTH(3)) u_three (.*);
+  nen_stream_checker #(.data_t(logic [99:0]), .DEPTH(1)) u_one (.*);
+  nen_stream_checker #(.data_t(logic [4:0]), .DEPTH(16)) u_sixteen (.*);
 
   task automatic check_counts(input string name, input int unsigned pushes, input int unsigned pops,
                               input int unsigned fulls, input int unsigned both,

@@ -19,25 +19,8 @@ module tb_common_slice;
     logic         last;
   } record_t;
 
-  tb_slice_checker #(
-      .data_t(record_t)
-  ) u_wide (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_percent (in_percent),
-      .out_percent(out_percent),
-      .checking   (checking)
-  );
-
-  tb_slice_checker #(
-      .data_t(logic [0:0])
-  ) u_bit (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_percent (in_percent),
-      .out_percent(out_percent),
-      .checking   (checking)
-  );
+  nen_stream_checker #(.data_t(record_t), .SLICE(1'b1)) u_wide (.*);
+  nen_stream_checker #(.data_t(logic [0:0]), .SLICE(1'b1)) u_bit (.*);
 
   tb_slice_grant_checker #(
       .PORTS  (8),
