@@ -3,20 +3,14 @@ module tb_common_arb_rr;
   timeunit 1ps; timeprecision 1ps;
 
   localparam int unsigned Cycles = 100000;
+  localparam int unsigned TbHalfPeriod = 1302;
+  localparam longint unsigned TbWatchdogCycles = 2 * Cycles;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  `include "nen_tb_base.svh"
+
   int unsigned density = 50;
   int unsigned holding = 100;
   logic checking = 1'b0;
-  int unsigned cycles = 0;
-
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > 2 * Cycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   tb_arb_rr_checker #(.N(1)) u_one (.*);
   tb_arb_rr_checker #(.N(2)) u_two (.*);
@@ -34,10 +28,8 @@ module tb_common_arb_rr;
   endtask
 
   initial begin
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #500 checking = 1'b1;
-    rst_n = 1'b1;
+    tb_reset(1, 3, 500);
+    checking = 1'b1;
 
     for (int unsigned step = 0; step < 50; step++) begin
       density = (step % 10 == 0) ? 100 : $urandom_range(100, 5);

@@ -4,6 +4,10 @@ module tb_common_fifo_sync;
 
   localparam int unsigned Cycles = 200000;
   localparam int unsigned Resets = 8;
+  localparam int unsigned TbHalfPeriod = 1302;
+  localparam longint unsigned TbWatchdogCycles = 2 * Cycles;
+
+  `include "nen_tb_base.svh"
 
   typedef struct packed {
     logic [6:0]  channel;
@@ -11,19 +15,9 @@ module tb_common_fifo_sync;
     logic        last;
   } record_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
   int unsigned in_percent = 50;
   int unsigned out_percent = 50;
   logic checking = 1'b0;
-  int unsigned cycles = 0;
-
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > 2 * Cycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   nen_stream_checker #(.data_t(record_t), .DEPTH(4)) u_four (.*);
   nen_stream_checker #(.data_t(logic [8:0]), .DEPTH(3)) u_three (.*);
@@ -43,10 +37,8 @@ module tb_common_fifo_sync;
   endtask
 
   initial begin
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #500 checking = 1'b1;
-    rst_n = 1'b1;
+    tb_reset(1, 3, 500);
+    checking = 1'b1;
 
     for (int unsigned step = 0; step < 40; step++) begin
       in_percent  = $urandom_range(100, 5);
