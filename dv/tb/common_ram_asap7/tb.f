@@ -2,7 +2,6 @@
 +define+NEN_ASAP7_MACROS
 -f rtl/nen_common.f
 -f rtl/common/sim/macros.f
-dv/tb/common_ram_sp/tb_ram_sp_checker.sv
-dv/tb/common_ram_1r1w/tb_ram_1r1w_checker.sv
+dv/common/nen_ram_checker.sv
 dv/tb/common_ram_asap7/tb_common_ram_asap7.sv
 --top-module tb_common_ram_asap7

@@ -1,5 +1,5 @@
 +incdir+dv/common
 -f rtl/nen_common.f
-dv/tb/common_ram_sp/tb_ram_sp_checker.sv
+dv/common/nen_ram_checker.sv
 dv/tb/common_ram_sp/tb_common_ram_sp.sv
 --top-module tb_common_ram_sp
