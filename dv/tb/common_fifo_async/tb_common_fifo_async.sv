@@ -34,33 +34,8 @@ module tb_common_fifo_async;
   int unsigned open_bound = 0;
   logic checking = 1'b0;
 
-  tb_fifo_async_checker #(
-      .data_t(sample_t),
-      .DEPTH (8)
-  ) u_samples (
-      .wr_clk    (wr_clk),
-      .rd_clk    (rd_clk),
-      .wr_rst_n  (wr_rst_n),
-      .rd_rst_n  (rd_rst_n),
-      .wr_percent(wr_percent),
-      .rd_percent(rd_percent),
-      .open_bound(open_bound),
-      .checking  (checking)
-  );
-
-  tb_fifo_async_checker #(
-      .data_t(logic [15:0]),
-      .DEPTH (2)
-  ) u_small (
-      .wr_clk    (wr_clk),
-      .rd_clk    (rd_clk),
-      .wr_rst_n  (wr_rst_n),
-      .rd_rst_n  (rd_rst_n),
-      .wr_percent(wr_percent),
-      .rd_percent(rd_percent),
-      .open_bound(open_bound),
-      .checking  (checking)
-  );
+  tb_fifo_async_checker #(.data_t(sample_t), .DEPTH(8)) u_samples (.*);
+  tb_fifo_async_checker #(.data_t(logic [15:0]), .DEPTH(2)) u_small (.*);
 
   // WATCHDOG
   int unsigned cycles = 0;
