@@ -5,4 +5,3 @@ dv/gen/nen_gen_dpi.sv
 dv/gen/nen_gen.c
 dv/gen/nen_gen_dpi.c
 dv/common/nen_rf_driver.sv
-dv/tb/fe_cdc/fe_monitor.sv
