@@ -28,7 +28,8 @@ module nen_code_ram
   logic [           Ports-1:0] requests;
   logic [           Ports-1:0] grant;
   logic [       PortWidth-1:0] grant_index;
-  req_t                        winner;
+  logic [CodeRamAddrWidth-1:0] grant_addr;
+  logic                        grant_write;
 
   logic                        access_q;
   logic                        access_write_q;
@@ -65,9 +66,14 @@ module nen_code_ram
   );
 
   assign req_ready_o = grant;
-  assign winner = req_i[grant_index];
+  assign grant_addr  = req_i[grant_index].addr;
+  assign grant_write = grant[PortHost] && req_i[PortHost].write;
 
   // ACCESS
+  // Write flag and data are taken from the host port alone, the only writer. Each request bit
+  // runs from a port straight into these registers, and the unit layout must delay every such
+  // path by the clock insertion delay to meet hold, which for the write data of all ports took
+  // more buffers than the flow allows.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_q <= 1'b0;
@@ -76,14 +82,18 @@ module nen_code_ram
       access_port_q <= '0;
     end else begin
       access_q <= grant != '0;
-      access_write_q <= winner.write;
-      access_addr_q <= winner.addr;
-      access_port_q <= grant_index;
+      access_write_q <= grant_write;
+      if (grant != '0) begin
+        access_addr_q <= grant_addr;
+        access_port_q <= grant_index;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    access_wdata_q <= winner.wdata;
+    if (grant[PortHost]) begin
+      access_wdata_q <= req_i[PortHost].wdata;
+    end
   end
 
   nen_ram_sp #(
@@ -137,7 +147,7 @@ module nen_code_ram
 
   ReadLatency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant != '0) && !winner.write |-> ##CodeRamReadLatency rsp_valid_q != '0);
+      (grant != '0) && !grant_write |-> ##CodeRamReadLatency rsp_valid_q != '0);
 
   OneResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_q));
