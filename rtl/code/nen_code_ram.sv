@@ -70,10 +70,9 @@ module nen_code_ram
   assign grant_write = grant[PortHost] && req_i[PortHost].write;
 
   // ACCESS
-  // Write flag and data are taken from the host port alone, the only writer. Each request bit
-  // runs from a port straight into these registers, and the unit layout must delay every such
-  // path by the clock insertion delay to meet hold, which for the write data of all ports took
-  // more buffers than the flow allows.
+  // Write flag and data are taken from the host port alone, the only writer. This keeps the
+  // other ports' write data out of the registers, which saves a 64-bit multiplexer and the hold
+  // buffers a unit layout puts on every input that runs straight into a register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_q <= 1'b0;
