@@ -434,7 +434,7 @@ layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cel
      - cells after synthesis
    * - ``nen_code_ram``
      - whole, the shared code memory with its 16 macros
-     - 4,177
+     - 3,368
    * - ``nen_code``
      - whole
      - 5,986
@@ -482,7 +482,8 @@ layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cel
      - not yet synthesized at that size
 
 The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
-sub-unit and are not laid out on their own.
+sub-unit and are not laid out on their own. The ``nen_code_ram`` count is the synthesis step of its layout run, after
+the code RAM took its write flag and data from the host port alone (4,177 cells before, in the unit builds above).
 
 .. list-table:: Routed blocks (``make pnr BLOCK=nen_time`` and ``make pnr BLOCK=nen_regs``, both whole)
    :header-rows: 1
@@ -527,6 +528,61 @@ Neither block has a sample clock. The worst routed setup path of ``nen_time`` ru
 output ``cmd_push_o``. The only finding of the constraint check in ``nen_time`` is the first stage of its event
 synchronizer, as intended.
 
+.. list-table:: Code RAM (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree synthesis)
+   :header-rows: 1
+
+   * - figure
+     - ``nen_code_ram``
+   * - cells after synthesis
+     - 3,368
+   * - standard cells after the flow
+     - not reached (6,201 placed, of which 2,128 tap and end cells)
+   * - die area
+     - 30,300 um2
+   * - utilization
+     - 41%, nearly all of it the 16 macros
+   * - ``clk_i`` setup, WC and BC
+     - 861.1 and 1,190.9 after clock tree synthesis, with placement parasitics
+   * - ``clk_i`` hold, WC and BC
+     - -226.0 and -166.4 after clock tree synthesis, -111.5 at the worst corner when hold repair stopped
+   * - unrouted signal nets
+     - not routed
+   * - router DRC violations
+     - not routed
+   * - ports without a minimum and a maximum delay
+     - 0 of 1,153 in the placed block's constraints
+   * - run time with ``NUM_CORES=2`` on a shared machine
+     - 16 min to the stop
+
+The code RAM misses its layout on hold. Hold repair after clock tree synthesis stops at the flow's limit of 1,258
+buffers (20% of the instances) with -111.5 ps left on a path from ``req_i`` into ``access_addr_q[6]``, and the flow
+ends there. Its first attempt, with the write data of every port registered, stopped the same way at 1,547 buffers
+with -92.5 ps left. For the setup and hold figures of the table we ran the flow's clock tree step again on the placed
+block and timed it with placement parasitics, before any hold repair. The worst setup path runs from
+``req_valid_i[6]`` through the arbiter to ``req_ready_o[7]``, and the worst hold path from a host write-data input
+through the load enable into ``access_wdata_q[43]``. The reset input fails its removal check by 267.7 ps at WC and
+176.1 ps at BC in the same way.
+
+Two things add up to the miss, and neither depends on the logic between the ports and the registers:
+
+* The 16 macros spread the block over a die of 174 x 174 um, so the clock reaches the registers 218 to 285 ps after
+  ``clk_i`` at BC (323 to 405 ps at WC). About 134 ps of that is the wire from the ``clk_i`` pin to the root of the
+  register tree. An input's minimum delay (2%, 52 ps) is counted from the ideal clock, so every input that enters a
+  register must be delayed by nearly the whole insertion delay. At BC a hold buffer adds about 12 ps, so that is
+  some 14 buffers per input bit.
+* The clock tree step builds the macros their own tree, and its clock arrives up to 200 ps after the registers'.
+  The fakeram holds its inputs for 50 ps at both corners, because its one Liberty view serves both, so the paths from
+  ``access_*_q`` to the macro pins fail hold at BC (342 pins, worst -159.8 ps) and need buffers as well.
+
+Taking the write data from the host port alone cut the input bits that run straight into registers from 624 to 169,
+which was not enough. With the minimum input delays counted from the clock at the block's own registers (a trial of
+``set_input_delay -reference_pin`` on the placed block, not in ``syn/constraint.sdc``), every register hold violation
+goes and the 342 macro pins remain. A fix therefore has to give the macro interface its margin too, for example by
+moving the access registers to the falling clock edge, which gives both the input paths and the macro paths half a
+period of hold margin. Their setup would then have half a period, which has not been timed. The change would need
+one more read-data stage to keep ``CodeRamReadLatency``, and ASAP7 has no falling-edge flop with an asynchronous
+reset. It has not been made.
+
 Gate-level checks
 -----------------
 
@@ -561,11 +617,6 @@ Runs not made:
 * ``make pnr`` to the end of routing of every block in the table above except ``nen_time`` and ``nen_regs``, so no
   routed figure is given for them. The ``nen_fe`` layout above predates the normalized notch.
 * ``make synth`` of ``nen_acq`` at ``NEN_CFG_SMALL``.
-* ``make pnr BLOCK=nen_code_ram`` was started once and stopped at clock tree synthesis. The paths from the
-  write-data inputs straight into ``access_wdata_q`` fail hold once the clock is propagated, and hold repair reached
-  the flow's buffer limit after 1,547 buffers with -92.5 ps left. A register or a little logic between the port and
-  that flop, or an input minimum delay that includes the clock latency of the driving block, is the likely fix. It has
-  not been tried.
 * ``make gate``. Its synthesis of the top at ``NEN_CFG_SMALL`` was stopped twice when the machine ran out of memory,
   once after 2 hours (in the technology mapping) and once after 22 minutes, so no netlist exists and neither
   gate-level run has been made. The full-size ``make synth`` of ``nen_top`` was not run again either.
