@@ -579,9 +579,11 @@ which was not enough. With the minimum input delays counted from the clock at th
 ``set_input_delay -reference_pin`` on the placed block, not in ``syn/constraint.sdc``), every register hold violation
 goes and the 342 macro pins remain. A fix therefore has to give the macro interface its margin too, for example by
 moving the access registers to the falling clock edge, which gives both the input paths and the macro paths half a
-period of hold margin. Their setup would then have half a period, which has not been timed. The change would need
-one more read-data stage to keep ``CodeRamReadLatency``, and ASAP7 has no falling-edge flop with an asynchronous
-reset. It has not been made.
+period of hold margin. In a trial on the placed block with the 64 write-data registers swapped for falling-edge
+flops, their worst hold slack became +64.1 ps at BC (their own load-enable loop), the macro data pins +1,204.3 ps at
+BC, and the setup into them +243.0 ps at WC (from ``req_valid_i[6]`` through the arbiter). The change would need one
+more read-data stage to keep ``CodeRamReadLatency``, and ASAP7 has no falling-edge flop with an asynchronous reset,
+so the reset access registers would take an inverted clock. It has not been made.
 
 Gate-level checks
 -----------------
