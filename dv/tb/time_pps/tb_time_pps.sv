@@ -8,42 +8,9 @@ module tb_time_pps;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam longint unsigned SamplesPerSecond = 48_000_000;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  time_cfg_t cfg;
-  time_commit_t commit;
-  time_t time_base;
-  logic pps;
-  logic pps_edge;
-  logic [PpsErrorWidth-1:0] pps_error;
-  time_status_t status;
-  logic [3:0] event_pins;
-  logic rec_valid;
-  record_t rec;
-  epoch_sched_t epoch;
-  logic epoch_advance = 1'b0;
+  `include "nen_time_bench.svh"
 
-  always #1.3 clk = !clk;
-
-  nen_time #(
-      .CFG(NEN_CFG_DEFAULT)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg),
-      .commit_i       (commit),
-      .time_o         (time_base),
-      .pps_o          (pps),
-      .pps_edge_o     (pps_edge),
-      .pps_error_o    (pps_error),
-      .status_o       (status),
-      .event_i        (event_pins),
-      .rec_valid_o    (rec_valid),
-      .rec_ready_i    (1'b1),
-      .rec_o          (rec),
-      .epoch_o        (epoch),
-      .epoch_advance_i(epoch_advance)
-  );
+  assign rec_ready = 1'b1;
 
   // ==========================================================================
   // CHECKER
@@ -57,12 +24,6 @@ module tb_time_pps;
   logic in_reset = 1'b1;
   int unsigned epochs_checked = 0;
 
-  // epoch expectation, set by the stimulus in the cycle it acts
-  bit epoch_expect_valid = 0;
-  int unsigned epoch_number;
-  longint unsigned epoch_index;
-  longint epoch_offset;
-
   task automatic fail(string what);
     $display("last edge %0d, last PPS commit %0d, rate %h", model.last_edge, model.last_pps_commit,
              model.rate);
@@ -70,6 +31,7 @@ module tb_time_pps;
   endtask
 
   always @(posedge clk) begin
+    string mismatch;
     cycles++;
     if (cycles > WatchdogCycles) begin
       $fatal(1, "watchdog: %0d cycles", cycles);
@@ -116,21 +78,8 @@ module tb_time_pps;
       checks += 2;
 
       // epoch schedule
-      if (epoch.valid !== epoch_expect_valid) begin
-        fail($sformatf("epoch valid %b, expected %b", epoch.valid, epoch_expect_valid));
-      end
-      if (epoch.valid && (epoch.number !== epoch_number || epoch.band0_index !== epoch_index ||
-                          epoch.band1_index !== epoch_index + epoch_offset)) begin
-        fail($sformatf(
-             "epoch %0d %h %h, expected %0d %h %h",
-             epoch.number,
-             epoch.band0_index,
-             epoch.band1_index,
-             epoch_number,
-             epoch_index,
-             epoch_index + epoch_offset
-             ));
-      end
+      mismatch = epoch_mismatch();
+      if (mismatch != "") fail(mismatch);
       if (epoch.valid) epochs_checked++;
       checks++;
       model.advance();
@@ -140,10 +89,6 @@ module tb_time_pps;
   // ==========================================================================
   // STIMULUS
   // ==========================================================================
-  task automatic tick(int unsigned n = 1);
-    repeat (n) @(negedge clk);
-  endtask
-
   // a commit in the current cycle, recorded in the model
   task automatic do_commit(commit_t c);
     commit = '0;
@@ -214,35 +159,6 @@ module tb_time_pps;
   task automatic set_pulse(bit [31:0] width);
     cfg.pps_pulse = width;
     model.pulse   = width;
-  endtask
-
-  // EPOCH SCHEDULE
-  task automatic epoch_commit(bit enable, longint unsigned first, int unsigned period, int offset);
-    cfg.epoch_enable = enable;
-    cfg.epoch_first = first;
-    cfg.epoch_period = period;
-    cfg.epoch_band1_offset = offset;
-    commit = '0;
-    commit.epoch = 1'b1;
-    tick();
-    commit = '0;
-    epoch_expect_valid = 0;
-    tick();
-    epoch_expect_valid = enable;
-    epoch_number = 0;
-    epoch_index = first;
-    epoch_offset = longint'(offset);
-  endtask
-
-  task automatic epoch_step();
-    epoch_advance = 1'b1;
-    tick();
-    epoch_advance = 1'b0;
-    epoch_expect_valid = 0;
-    tick();
-    epoch_expect_valid = 1;
-    epoch_number++;
-    epoch_index += longint'(cfg.epoch_period);
   endtask
 
   // Band-1 indices above 2^32, with carries and borrows between the halves.
