@@ -24,39 +24,7 @@ module tb_loop_jitter;
   `define NEN_TB_LOOP_DPI
   `include "nen_tb_base.svh"
 
-  logic dump_valid;
-  logic dump_ready;
-  dump_t dump;
-  logic update_valid;
-  loop_update_t update;
-  logic commit_valid;
-  logic commit_ready;
-  loop_commit_t commit;
-  logic coef_valid;
-  logic coef_ready;
-  loop_coef_write_t coef;
-  logic stale_valid;
-  channel_t stale_channel;
-
-  nen_loop #(
-      .CFG(NEN_CFG_DEFAULT)
-  ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .dump_valid_i   (dump_valid),
-      .dump_ready_o   (dump_ready),
-      .dump_i         (dump),
-      .update_valid_o (update_valid),
-      .update_o       (update),
-      .commit_valid_i (commit_valid),
-      .commit_ready_o (commit_ready),
-      .commit_i       (commit),
-      .coef_valid_i   (coef_valid),
-      .coef_ready_o   (coef_ready),
-      .coef_i         (coef),
-      .stale_valid_o  (stale_valid),
-      .stale_channel_o(stale_channel)
-  );
+  `include "nen_loop_dut.svh"
 
   int channels;
   int dumps;
@@ -96,15 +64,7 @@ module tb_loop_jitter;
     @(negedge clk);
     coef_valid = 1'b1;
     coef.channel = channel_t'(channel);
-    coef.coef.fll_four_quadrant = values[0][0];
-    coef.coef.pll_prop = '{mant: 16'(values[1]), shift: 6'(values[2])};
-    coef.coef.pll_vel = '{mant: 16'(values[3]), shift: 6'(values[4])};
-    coef.coef.pll_acc = '{mant: 16'(values[5]), shift: 6'(values[6])};
-    coef.coef.fll_vel = '{mant: 16'(values[7]), shift: 6'(values[8])};
-    coef.coef.fll_acc = '{mant: 16'(values[9]), shift: 6'(values[10])};
-    coef.coef.dll_prop = '{mant: 16'(values[11]), shift: 6'(values[12])};
-    coef.coef.dll_vel = '{mant: 16'(values[13]), shift: 6'(values[14])};
-    coef.coef.code_aid = '{mant: 16'(values[15]), shift: 6'(values[16])};
+    coef.coef = loop_coef(values);
     while (!coef_ready) @(negedge clk);
     loop_dpi_coef(channel, values);
     @(negedge clk);
@@ -124,13 +84,7 @@ module tb_loop_jitter;
     int values[17];
     int status;
 
-    rst_n = 1'b0;
-    dump_valid = 1'b0;
-    commit_valid = 1'b0;
-    coef_valid = 1'b0;
-    dump = '0;
-    commit = '0;
-    coef = '0;
+    hold_in_reset();
     foreach (pending[ch]) pending[ch] = 1'b0;
     if (!$value$plusargs("params=%s", path)) $fatal(1, "loop_jitter: no +params file");
     status = jitter_open(path);

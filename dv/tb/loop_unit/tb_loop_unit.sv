@@ -25,39 +25,7 @@ module tb_loop_unit;
   // DUT
   // ==========================================================================
 
-  logic dump_valid;
-  logic dump_ready;
-  dump_t dump;
-  logic update_valid;
-  loop_update_t update;
-  logic commit_valid;
-  logic commit_ready;
-  loop_commit_t commit;
-  logic coef_valid;
-  logic coef_ready;
-  loop_coef_write_t coef;
-  logic stale_valid;
-  channel_t stale_channel;
-
-  nen_loop #(
-      .CFG(NEN_CFG_DEFAULT)
-  ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .dump_valid_i   (dump_valid),
-      .dump_ready_o   (dump_ready),
-      .dump_i         (dump),
-      .update_valid_o (update_valid),
-      .update_o       (update),
-      .commit_valid_i (commit_valid),
-      .commit_ready_o (commit_ready),
-      .commit_i       (commit),
-      .coef_valid_i   (coef_valid),
-      .coef_ready_o   (coef_ready),
-      .coef_i         (coef),
-      .stale_valid_o  (stale_valid),
-      .stale_channel_o(stale_channel)
-  );
+  `include "nen_loop_dut.svh"
 
   // ==========================================================================
   // RANDOM NUMBERS
@@ -65,16 +33,7 @@ module tb_loop_unit;
 
   longint unsigned rng_state;
 
-  function automatic int unsigned rand32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545F4914F6CDD1D) >> 32);
-  endfunction
-
-  function automatic int unsigned below(int unsigned limit);
-    return rand32() % limit;
-  endfunction
+  `include "nen_tb_rand64.svh"
 
   function automatic real uniform();
     return real'(rand32()) / 4294967296.0;
@@ -319,21 +278,11 @@ module tb_loop_unit;
 
   task automatic send_coef(input int channel, input int values[17]);
     int waited;
-    loop_coef_t c;
     waited = 0;
-    c.fll_four_quadrant = values[0][0];
-    c.pll_prop = '{mant: 16'(values[1]), shift: 6'(values[2])};
-    c.pll_vel = '{mant: 16'(values[3]), shift: 6'(values[4])};
-    c.pll_acc = '{mant: 16'(values[5]), shift: 6'(values[6])};
-    c.fll_vel = '{mant: 16'(values[7]), shift: 6'(values[8])};
-    c.fll_acc = '{mant: 16'(values[9]), shift: 6'(values[10])};
-    c.dll_prop = '{mant: 16'(values[11]), shift: 6'(values[12])};
-    c.dll_vel = '{mant: 16'(values[13]), shift: 6'(values[14])};
-    c.code_aid = '{mant: 16'(values[15]), shift: 6'(values[16])};
     @(negedge clk);
     coef_valid = 1'b1;
     coef.channel = channel_t'(channel);
-    coef.coef = c;
+    coef.coef = loop_coef(values);
     while (!coef_ready) begin
       @(negedge clk);
       waited++;
@@ -863,13 +812,7 @@ module tb_loop_unit;
     accepted_dumps = 0;
     stale_timing_checks = 0;
     output_phase_known = 1'b0;
-    dump = '0;
-    commit = '0;
-    coef = '0;
-    rst_n = 1'b0;
-    dump_valid = 1'b0;
-    commit_valid = 1'b0;
-    coef_valid = 1'b0;
+    hold_in_reset();
     foreach (generation[ch]) generation[ch] = 0;
     loop_dpi_reset();
     repeat (4) @(negedge clk);
