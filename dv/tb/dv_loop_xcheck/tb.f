@@ -1,3 +1,4 @@
++incdir+dv/common
 --top-module tb_dv_loop_xcheck
 -f rtl/nen_loop.f
 dv/gen/nen_gen.c

@@ -8,7 +8,8 @@ module tb_dv_loop_xcheck;
 
   localparam int Channels = 72;
   localparam int Dumps = 4000;
-  localparam longint WatchdogCycles = 2_000_000;
+  localparam longint TbWatchdogCycles = 2_000_000;
+  localparam int unsigned TbRandomSeed = 32'h600d_f00d;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -17,67 +18,13 @@ module tb_dv_loop_xcheck;
   always #(1302.083ps) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic             dump_valid;
-  logic             dump_ready;
-  dump_t            dump;
-  logic             update_valid;
-  loop_update_t     update;
-  logic             commit_valid;
-  logic             commit_ready;
-  loop_commit_t     commit;
-  logic             coef_valid;
-  logic             coef_ready;
-  loop_coef_write_t coef;
-  logic             stale_valid;
-  channel_t         stale_channel;
-
-  nen_loop #(
-      .CFG(NEN_CFG_DEFAULT)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .dump_valid_i   (dump_valid),
-      .dump_ready_o   (dump_ready),
-      .dump_i         (dump),
-      .update_valid_o (update_valid),
-      .update_o       (update),
-      .commit_valid_i (commit_valid),
-      .commit_ready_o (commit_ready),
-      .commit_i       (commit),
-      .coef_valid_i   (coef_valid),
-      .coef_ready_o   (coef_ready),
-      .coef_i         (coef),
-      .stale_valid_o  (stale_valid),
-      .stale_channel_o(stale_channel)
-  );
+  `include "nen_loop_dut.svh"
 
   // ==========================================================================
   // CHECKS
   // ==========================================================================
 
-  int unsigned checks;
-  int unsigned rand_state = 32'h600d_f00d;
-
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned n);
-    return next_random() % n;
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
-  endfunction
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog");
-  end
+  `include "nen_tb_checks.svh"
 
   // Every accepted dump is run through the model in acceptance order. The engine issues in that order, so its
   // updates and stale reports come out in the same order.
@@ -280,13 +227,7 @@ module tb_dv_loop_xcheck;
   initial begin
     int sent = 0;
     burst_first = -1;
-    rst_n = 1'b0;
-    dump_valid = 1'b0;
-    commit_valid = 1'b0;
-    coef_valid = 1'b0;
-    dump = '0;
-    commit = '0;
-    coef = '0;
+    hold_in_reset();
     model = nen_model_loop_new();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/nen_epoch.f
 dv/model/nen_model_epoch.c
 dv/model/nen_model_epoch_dpi.c

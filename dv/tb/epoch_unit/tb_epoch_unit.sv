@@ -9,7 +9,8 @@ module tb_epoch_unit;
   localparam int PerLane = 12;
   localparam int PerBand = 36;
   localparam int SetRecords = 73;
-  localparam longint Watchdog = 3_000_000;
+  localparam longint TbWatchdogCycles = 3_000_000;
+  localparam int unsigned TbRandomSeed = 32'h5eed_e90c;
   localparam longint unsigned FarIndex = 64'd4_800_000_000;  // band-0 index of the first epoch
 
   logic   clk = 1'b0;
@@ -57,31 +58,7 @@ module tb_epoch_unit;
       .status_o      (status)
   );
 
-  // RANDOM
-  int unsigned rand_state = 32'h5eed_e90c;
-
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned n);
-    return next_random() % n;
-  endfunction
-
-  int unsigned checks = 0;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
-  endfunction
-
-  initial begin
-    repeat (Watchdog) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles", Watchdog);
-  end
+  `include "nen_tb_checks.svh"
 
   // EPOCHS KNOWN TO THE TESTBENCH
   class epoch_c;
@@ -264,12 +241,16 @@ module tb_epoch_unit;
 
   // The schedule presents the epoch for two cycles, as every lane takes it at once, and each lane queues its
   // twelve entries in random order. Entry times come a little later, and about one in six is never sent.
-  task automatic present(epoch_c e, int hold = 2);
-    @(negedge clk);
+  function automatic void show(epoch_c e);
     epoch.valid = 1'b1;
     epoch.number = e.number;
     epoch.band0_index = e.index[0];
     epoch.band1_index = e.index[1];
+  endfunction
+
+  task automatic present(epoch_c e, int hold = 2);
+    @(negedge clk);
+    show(e);
     for (int l = 0; l < Lanes; l++) begin
       int order[PerLane];
       longint at = cycle + 3 + longint'(pick(6));
@@ -595,10 +576,16 @@ module tb_epoch_unit;
   longint unsigned next_index = FarIndex;
   int offset = 12345;
 
+  // The next epoch of the schedule, one period of 48,000 samples on.
+  function automatic epoch_c next_epoch();
+    epoch_c e = new_epoch(number++, next_index, offset);
+    next_index += 48000;
+    return e;
+  endfunction
+
   task automatic run_epochs(int n, int unsigned spacing);
     for (int k = 0; k < n; k++) begin
-      present(new_epoch(number++, next_index, offset));
-      next_index += 48000;
+      present(next_epoch());
       wait_cycles(spacing);
     end
   endtask
@@ -650,8 +637,7 @@ module tb_epoch_unit;
     epoch_c e;
     set_ring(100);
     wait_cycles(8);
-    e = new_epoch(number++, next_index, offset);
-    next_index += 48000;
+    e = next_epoch();
     present(e);
     e.ring_drop = 1'b1;
     expected_drops++;
@@ -674,8 +660,7 @@ module tb_epoch_unit;
   // report band 1 absent, and an epoch commit brings it back. Then band 0 resets the same way.
   task automatic scenario_band_reset();
     for (int b = 1; b >= 0; b--) begin
-      present(new_epoch(number++, next_index, offset));
-      next_index += 48000;
+      present(next_epoch());
       wait_cycles(20 + int'(pick(40)));
       @(negedge clk);
       time_lost[b] = 1'b1;
@@ -700,8 +685,7 @@ module tb_epoch_unit;
 
   // An epoch commit while an epoch is still presented cuts it short.
   task automatic scenario_cut();
-    epoch_c e = new_epoch(number++, next_index, offset);
-    next_index += 48000;
+    epoch_c e = next_epoch();
     strobes_on = 1'b0;
     fork
       present(e, 60);
@@ -746,12 +730,8 @@ module tb_epoch_unit;
       // schedule
       if (e == null) begin
         if (presented < AheadEpochs) begin
-          e = new_epoch(number++, next_index, offset);
-          next_index += 48000;
-          epoch.valid = 1'b1;
-          epoch.number = e.number;
-          epoch.band0_index = e.index[0];
-          epoch.band1_index = e.index[1];
+          e = next_epoch();
+          show(e);
           taken = '{default: 1'b0};
         end
       end else if (taken.and() == 1'b1) begin
@@ -839,13 +819,9 @@ module tb_epoch_unit;
     @(negedge clk);
     rst_n = 1'b1;
     number = 0;
-    e = new_epoch(number++, next_index, offset);
-    next_index += 48000;
+    e = next_epoch();
     // presented from the first cycle after the reset
-    epoch.valid = 1'b1;
-    epoch.number = e.number;
-    epoch.band0_index = e.index[0];
-    epoch.band1_index = e.index[1];
+    show(e);
     @(posedge clk);
     check(latch_ready == '0, "entry taken in the first cycle after the reset");
     @(negedge clk);

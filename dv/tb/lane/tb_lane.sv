@@ -8,10 +8,11 @@ module tb_lane;
   import nen_gen_dpi::*;
 
   localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
-  localparam int unsigned LANE = 2;
+  localparam int unsigned Lane = 2;
   localparam int Contexts = 12;
-  localparam int BaseChannel = 12 * LANE;
-  localparam longint WatchdogCycles = 4_000_000;
+  localparam int BaseChannel = 12 * Lane;
+  localparam longint TbWatchdogCycles = 4_000_000;
+  localparam int unsigned TbRandomSeed = 32'h1ace_b00c;
   localparam int LateGuard = 24;  // cycles ahead of a dispatch at which a command is never late
   localparam string Band = {"--seed 11 --ca prn=3,cn0=55,dopp=1200,code=17.25 --ca prn=9,cn0=50,dopp=-2400,",
                             "code=800.5 --cw freq=3.1e6,jn=3"};
@@ -27,82 +28,7 @@ module tb_lane;
   always #(1302.083ps) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic           dispatch_valid;
-  logic           dispatch_ready;
-  pass_dispatch_t dispatch;
-  logic           done_valid;
-  pass_done_t     done;
-  logic           event_valid;
-  ctx_event_t     ctx_event;
-  ring_rd_req_t   ring_req;
-  ring_rd_rsp_t   ring_rsp;
-  logic           cmd_valid;
-  logic           cmd_ready;
-  nco_cmd_t       cmd;
-  logic           status_valid;
-  logic           status_ready;
-  cmd_status_t    status;
-  logic           update_valid;
-  loop_update_t   update;
-  logic           commit_valid;
-  logic           commit_ready;
-  chan_commit_t   commit;
-  logic           epoch_valid;
-  logic           epoch_ready;
-  lane_epoch_t    epoch;
-  logic           latch_valid;
-  logic           latch_ready;
-  epoch_latch_t   latch;
-  logic           dump_valid;
-  logic           dump_ready;
-  dump_t          dump;
-  logic           time_lost;
-  logic           code_ram_req_valid;
-  logic           code_ram_req_ready;
-  code_ram_req_t  code_ram_req;
-  code_ram_rsp_t  code_ram_rsp;
-
-  nen_lane #(
-      .CFG (CFG),
-      .LANE(LANE)
-  ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .dispatch_valid_i    (dispatch_valid),
-      .dispatch_ready_o    (dispatch_ready),
-      .dispatch_i          (dispatch),
-      .done_valid_o        (done_valid),
-      .done_o              (done),
-      .event_valid_o       (event_valid),
-      .event_o             (ctx_event),
-      .ring_req_o          (ring_req),
-      .ring_rsp_i          (ring_rsp),
-      .cmd_valid_i         (cmd_valid),
-      .cmd_ready_o         (cmd_ready),
-      .cmd_i               (cmd),
-      .status_valid_o      (status_valid),
-      .status_ready_i      (status_ready),
-      .status_o            (status),
-      .update_valid_i      (update_valid),
-      .update_i            (update),
-      .commit_valid_i      (commit_valid),
-      .commit_ready_o      (commit_ready),
-      .commit_i            (commit),
-      .epoch_valid_i       (epoch_valid),
-      .epoch_ready_o       (epoch_ready),
-      .epoch_i             (epoch),
-      .latch_valid_o       (latch_valid),
-      .latch_ready_i       (latch_ready),
-      .latch_o             (latch),
-      .dump_valid_o        (dump_valid),
-      .dump_ready_i        (dump_ready),
-      .dump_o              (dump),
-      .time_lost_i         (time_lost),
-      .code_ram_req_valid_o(code_ram_req_valid),
-      .code_ram_req_ready_i(code_ram_req_ready),
-      .code_ram_req_o      (code_ram_req),
-      .code_ram_rsp_i      (code_ram_rsp)
-  );
+  `include "dv/common/nen_lane_dut.svh"
 
   nen_ring_port_model #(
       .SEED(5)
@@ -128,31 +54,9 @@ module tb_lane;
   // CHECKS
   // ==========================================================================
 
-  int unsigned checks;
-  int unsigned rand_state = 32'h1ace_b00c;
-
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned n);
-    return next_random() % n;
-  endfunction
+  `include "dv/common/nen_tb_checks.svh"
 
   bit trace = $test$plusargs("trace");
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
-  endfunction
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles", WatchdogCycles);
-  end
 
   // ==========================================================================
   // SAMPLES

@@ -3,7 +3,8 @@ module tb_time_entry;
   timeunit 1ps; timeprecision 1ps;
   import nen_pkg::*;
 
-  localparam longint Watchdog = 400_000;
+  localparam longint TbWatchdogCycles = 400_000;
+  localparam int unsigned TbRandomSeed = 32'h7177_e0e1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -56,27 +57,7 @@ module tb_time_entry;
       .skew_o        (skew)
   );
 
-  // RANDOM
-  int unsigned rand_state = 32'h7177_e0e1;
-
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  int unsigned checks = 0;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
-  endfunction
-
-  initial begin
-    repeat (Watchdog) @(posedge clk);
-    $fatal(1, "watchdog: %0d cycles", Watchdog);
-  end
+  `include "nen_tb_checks.svh"
 
   // REFERENCE
   // The watch of each band follows the schedule from its first epoch after a commit, one period per epoch.
