@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/nen_pkg.sv
 dv/gen/nen_gen_dpi.sv
 dv/gen/nen_gen.c

@@ -152,13 +152,9 @@ module tb_dv_rf_driver;
     check(k1 > 5000, "band 1 stalled");
     check(u_band0.underruns == 0, "band 0 ran out of samples");
 
-    if (errors == 0 && checks > 0) begin
-      $display("checks %0d", checks);
-      $display("PASS");
-    end else begin
-      $fatal(1, "%0d errors", errors);
-    end
-    $finish;
+    tb_verdict(checks, errors);
   end
+
+  `include "nen_tb_verdict.svh"
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/nen_lane.f
 dv/tb/lane_unit/lane_ref_pkg.sv
 dv/tb/lane_unit/tb_lane_unit.sv

@@ -36,82 +36,7 @@ module tb_lane_unit;
   endtask
 
   // DUT
-  logic           dispatch_valid;
-  logic           dispatch_ready;
-  pass_dispatch_t dispatch;
-  logic           done_valid;
-  pass_done_t     done;
-  logic           event_valid;
-  ctx_event_t     ctx_event;
-  ring_rd_req_t   ring_req;
-  ring_rd_rsp_t   ring_rsp;
-  logic           cmd_valid;
-  logic           cmd_ready;
-  nco_cmd_t       cmd;
-  logic           status_valid;
-  logic           status_ready;
-  cmd_status_t    status;
-  logic           update_valid;
-  loop_update_t   update;
-  logic           commit_valid;
-  logic           commit_ready;
-  chan_commit_t   commit;
-  logic           epoch_valid;
-  logic           epoch_ready;
-  lane_epoch_t    epoch;
-  logic           latch_valid;
-  logic           latch_ready;
-  epoch_latch_t   latch;
-  logic           dump_valid;
-  logic           dump_ready;
-  dump_t          dump;
-  logic           time_lost;
-  logic           code_ram_req_valid;
-  logic           code_ram_req_ready;
-  code_ram_req_t  code_ram_req;
-  code_ram_rsp_t  code_ram_rsp;
-
-  nen_lane #(
-      .CFG (CFG),
-      .LANE(Lane)
-  ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .dispatch_valid_i    (dispatch_valid),
-      .dispatch_ready_o    (dispatch_ready),
-      .dispatch_i          (dispatch),
-      .done_valid_o        (done_valid),
-      .done_o              (done),
-      .event_valid_o       (event_valid),
-      .event_o             (ctx_event),
-      .ring_req_o          (ring_req),
-      .ring_rsp_i          (ring_rsp),
-      .cmd_valid_i         (cmd_valid),
-      .cmd_ready_o         (cmd_ready),
-      .cmd_i               (cmd),
-      .status_valid_o      (status_valid),
-      .status_ready_i      (status_ready),
-      .status_o            (status),
-      .update_valid_i      (update_valid),
-      .update_i            (update),
-      .commit_valid_i      (commit_valid),
-      .commit_ready_o      (commit_ready),
-      .commit_i            (commit),
-      .epoch_valid_i       (epoch_valid),
-      .epoch_ready_o       (epoch_ready),
-      .epoch_i             (epoch),
-      .latch_valid_o       (latch_valid),
-      .latch_ready_i       (latch_ready),
-      .latch_o             (latch),
-      .dump_valid_o        (dump_valid),
-      .dump_ready_i        (dump_ready),
-      .dump_o              (dump),
-      .time_lost_i         (time_lost),
-      .code_ram_req_valid_o(code_ram_req_valid),
-      .code_ram_req_ready_i(code_ram_req_ready),
-      .code_ram_req_o      (code_ram_req),
-      .code_ram_rsp_i      (code_ram_rsp)
-  );
+  `include "nen_lane_dut.svh"
 
   // TRACE
   bit trace;
@@ -711,13 +636,50 @@ module tb_lane_unit;
   // Starts a track of a context: the reference, the commit and the expected statuses.
   function automatic chan_model add_track(int ctx, int generation, chan_cfg_t cfg);
     chan_model m = new(Lane * Contexts + ctx, generation, cfg);
-    chan_commit_t c;
     models[ctx].push_back(m);
-    c.channel = channel_t'(Lane * Contexts + ctx);
+    commit_queue.push_back(start_commit(m));
+    return m;
+  endfunction
+
+  function automatic chan_commit_t start_commit(chan_model m);
+    chan_commit_t c;
+    c.channel = channel_t'(m.ch);
     c.action = CommitStart;
     c.cfg = m.start_cfg();
-    commit_queue.push_back(c);
-    return m;
+    return c;
+  endfunction
+
+  // Runs the reference of a track with an epoch at the given sample.
+  function automatic void run_with_epoch(chan_model m, int number, longint index);
+    m.epoch_index = index;
+    m.epoch_number = 32'(number);
+    m.run(end_block * 512);
+  endfunction
+
+  function automatic epoch_latch_t absent_entry(int ctx, latch_kind_e kind, int number,
+                                                longint index);
+    epoch_latch_t a = '0;
+    a.channel = channel_t'(Lane * Contexts + ctx);
+    a.kind = kind;
+    a.epoch = 32'(number);
+    a.index = sample_index_t'(index);
+    return a;
+  endfunction
+
+  function automatic void expect_absent(int ctx, latch_kind_e kind, int number, longint index);
+    expected_latch[Lane*Contexts+ctx] = absent_entry(ctx, kind, number, index);
+  endfunction
+
+  // Hands the loop updates held back for a context to the loop model, due at once.
+  function automatic void release_held(int ctx);
+    hold_update[ctx] = 0;
+    foreach (held_update[ctx][i]) begin
+      pending_update_t p;
+      p.due = cycle;
+      p.update = held_update[ctx][i];
+      loop_queue.push_back(p);
+    end
+    held_update[ctx].delete();
   endfunction
 
   function automatic void queue_command(chan_model m, nco_cmd_t c, expect_e kind,
@@ -750,9 +712,7 @@ module tb_lane_unit;
   endfunction
 
   // RUN
-  task automatic reset_all();
-    rst_n <= 1'b0;
-    time_lost <= 1'b0;
+  function automatic void clear_tracks();
     foreach (models[c]) begin
       models[c].delete();
       hold_update[c] = 0;
@@ -764,6 +724,13 @@ module tb_lane_unit;
     expected_status.delete();
     expected_latch.delete();
     epoch_queue.delete();
+    block_done_cycle.delete();
+  endfunction
+
+  task automatic reset_all();
+    rst_n <= 1'b0;
+    time_lost <= 1'b0;
+    clear_tracks();
     epoch_first_seen.delete();
     epoch_taken_cycle.delete();
     commit_cycles.delete();
@@ -771,7 +738,6 @@ module tb_lane_unit;
     gatherer_stalled = 0;
     collected.delete();
     collect_latches = 0;
-    block_done_cycle.delete();
     background = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -779,7 +745,28 @@ module tb_lane_unit;
     scenario_start = cycle;
   endtask
 
+  // A reset, then the run length and the pace of the models around the lane.
+  task automatic begin_scenario(longint blocks, int ready, int ring_delay, int loop);
+    reset_all();
+    end_block = blocks;
+    ready_percent = ready;
+    ring_delay_max = ring_delay;
+    loop_delay = loop;
+  endtask
+
   int background;  // scenario processes still running
+
+  // An epoch at the port once a context has started.
+  task automatic epoch_after_start(int ctx, int number, longint index);
+    background++;
+    fork
+      begin
+        while (start_events[ctx] == 0) @(posedge clk);
+        epoch_queue.push_back('{number: 32'(number), index: sample_index_t'(index)});
+        background--;
+      end
+    join_none
+  endtask
 
   function automatic bit all_done();
     if (background != 0) return 0;
@@ -815,11 +802,7 @@ module tb_lane_unit;
     chan_model m;
     longint dump_at;
     nco_cmd_t c;
-    reset_all();
-    end_block = 30;
-    ready_percent = 80;
-    ring_delay_max = 3;
-    loop_delay = 40;
+    begin_scenario(30, 80, 3, 40);
     cfg = make_cfg(short_code(1), ModeScalar, 1, 0.2, 0.013, 40, 2, 1, 1);
     dump_at = first_dump_sample(0, cfg);
     m = add_track(0, 1, cfg);
@@ -866,11 +849,7 @@ module tb_lane_unit;
     nco_cmd_t c;
     longint epoch_sample;
     int tag = 100;
-    reset_all();
-    end_block = 24;
-    ready_percent = 70;
-    ring_delay_max = 4;
-    loop_delay = 120;
+    begin_scenario(24, 70, 4, 120);
     epoch_sample = 512 * 14 + 77;
     ring_cfg::gap_block = 9;
     ring_cfg::blanked_block = 11;
@@ -1002,16 +981,8 @@ module tb_lane_unit;
       expect_statuses(m[k]);
       if (m[k].latches.size() == 1) expected_latch[Lane*Contexts+k] = m[k].latches[0];
     end
-    begin
-      epoch_latch_t a = '0;
-      a.channel = channel_t'(Lane * Contexts + 11);
-      a.kind = LatchDisabled;
-      a.epoch = 32'd7;
-      a.index = sample_index_t'(epoch_sample);
-      expected_latch[Lane*Contexts+11] = a;
-      a.channel = channel_t'(Lane * Contexts + 10);
-      expected_latch[Lane*Contexts+10] = a;
-    end
+    expect_absent(11, LatchDisabled, 7, epoch_sample);
+    expect_absent(10, LatchDisabled, 7, epoch_sample);
 
     // the late command for context 9 must really fall in a loaded block
     background = 2;
@@ -1031,20 +1002,11 @@ module tb_lane_unit;
         s.action = CommitStop;
         s.cfg = '0;
         commit_queue.push_back(s);
-        s.action = CommitStart;
-        s.cfg = models[10][1].start_cfg();
-        commit_queue.push_back(s);
+        commit_queue.push_back(start_commit(models[10][1]));
         while (commit_queue.size() != 0) @(posedge clk);
         repeat (50) @(posedge clk);
         // the stale update, which the lane must drop
-        foreach (held_update[10][i]) begin
-          pending_update_t p;
-          p.due = cycle;
-          p.update = held_update[10][i];
-          loop_queue.push_back(p);
-        end
-        held_update[10].delete();
-        hold_update[10] = 0;
+        release_held(10);
         models[10][1].run(end_block * 512);
         expect_statuses(models[10][1]);
         background--;
@@ -1065,11 +1027,7 @@ module tb_lane_unit;
     chan_model   m;
     chan_cfg_t   cfg;
     tap_offset_t taps[Taps] = '{-200, -100, 0, 100, 200, -256};
-    reset_all();
-    end_block = 16;
-    ready_percent = 90;
-    ring_delay_max = 2;
-    loop_delay = 30;
+    begin_scenario(16, 90, 2, 30);
     cfg = make_cfg(short_code(2), ModeScalar, 0, 0.21, 0.02, 17, 1, 1, 2);
     m = add_track(0, 1, cfg);
     m.commit_dump = 2;
@@ -1093,14 +1051,7 @@ module tb_lane_unit;
         u.cfg.int_periods = 8'd3;
         commit_queue.push_back(u);
         while (update_events[0] < 2) @(posedge clk);
-        hold_update[0] = 0;
-        foreach (held_update[0][i]) begin
-          pending_update_t p;
-          p.due = cycle;
-          p.update = held_update[0][i];
-          loop_queue.push_back(p);
-        end
-        held_update[0].delete();
+        release_held(0);
         background--;
       end
     join_none
@@ -1118,25 +1069,10 @@ module tb_lane_unit;
     chan_model m[6];
     nco_cmd_t c;
     longint epoch_sample = 512 * 20 + 3;
-    reset_all();
-    end_block = 22;
-    ready_percent = 85;
-    ring_delay_max = 3;
-    loop_delay = 50;
+    begin_scenario(22, 85, 3, 50);
     for (int k = 0; k < 6; k++) begin
-      chan_cfg_t cfg = make_cfg(
-          short_code(
-              k
-          ),
-          (k % 3 == 2) ? ModeVector : ModeScalar,
-          0,
-          0.2 + 0.005 * k,
-          0.01 * k,
-          13 * k,
-          1,
-          1,
-          k
-      );
+      chan_cfg_t cfg = make_cfg(short_code(k), (k % 3 == 2) ? ModeVector : ModeScalar, 0,
+                                0.2 + 0.005 * k, 0.01 * k, 13 * k, 1, 1, k);
       m[k] = add_track(k, 1, cfg);
       c = make_cmd(k, 200 + k, 512 * 21 + 7 * k);
       c.carr_adjust = 32'sd99;
@@ -1146,12 +1082,7 @@ module tb_lane_unit;
       expect_statuses(m[k]);
     end
     for (int k = 0; k < Contexts; k++) begin
-      epoch_latch_t a = '0;
-      a.channel = channel_t'(Lane * Contexts + k);
-      a.kind = (k < 6) ? LatchStopped : LatchDisabled;
-      a.epoch = 32'd9;
-      a.index = sample_index_t'(epoch_sample);
-      expected_latch[Lane*Contexts+k] = a;
+      expect_absent(k, (k < 6) ? LatchStopped : LatchDisabled, 9, epoch_sample);
     end
     background = 1;
     fork
@@ -1199,25 +1130,16 @@ module tb_lane_unit;
   int race_failed;
   int race_killed;
 
-  function automatic epoch_latch_t absent_entry(int ctx, latch_kind_e kind, int number,
-                                                longint index);
-    epoch_latch_t a = '0;
-    a.channel = channel_t'(Lane * Contexts + ctx);
-    a.kind = kind;
-    a.epoch = 32'(number);
-    a.index = sample_index_t'(index);
-    return a;
-  endfunction
-
   task automatic race_once(bit prev_open, int epoch_at, int commit_at);
     chan_model old_track[2];
     chan_model restart;
     chan_cfg_t cfg;
     chan_commit_t start;
     longint loss_cycle;
+    epoch_latch_t want[Contexts][$];
     longint waited;
     bit alive;
-    bit either;
+    bit complete;
     int first;
     int last;
     int epochs;
@@ -1226,11 +1148,7 @@ module tb_lane_unit;
     name = $sformatf("epoch at %0d, commit at %0d", epoch_at, commit_at);
     if (prev_open) name = {"race behind an open epoch, ", name};
     else name = {"race with the lane idle, ", name};
-    reset_all();
-    end_block = 12;
-    ready_percent = 60;
-    ring_delay_max = 2;
-    loop_delay = 30;
+    begin_scenario(12, 60, 2, 30);
     collect_latches = 1;
     race_runs++;
 
@@ -1249,12 +1167,8 @@ module tb_lane_unit;
     // the restart, from block 8 of the new time line
     cfg = make_cfg(short_code(4), ModeScalar, 8, 0.19, 0.03, 20, 1, 1, 4);
     restart = new(Lane * Contexts, 2, cfg);
-    restart.epoch_index = RaceNewIndex;
-    restart.epoch_number = 32'd7;
-    restart.run(end_block * 512);
-    start.channel = channel_t'(Lane * Contexts);
-    start.action = CommitStart;
-    start.cfg = restart.start_cfg();
+    run_with_epoch(restart, 7, RaceNewIndex);
+    start = start_commit(restart);
 
     waited = 0;
     while (!(dumps_seen[0] != 0 && dumps_seen[11] != 0 && sched_waiting[0] && sched_waiting[11] &&
@@ -1326,85 +1240,45 @@ module tb_lane_unit;
     epoch_queue.push_back('{number: 32'd7, index: sample_index_t'(RaceNewIndex)});
 
     epochs = prev_open ? 3 : 2;
-    waited = 0;
-    while (collected.size() < epochs * Contexts || !all_done()) begin
-      @(posedge clk);
-      if (++waited > RaceBound) begin
-        race_failed++;
-        fail($sformatf(
-             "%s: %0d of %0d epoch entries after %0d cycles, epoch 7 %s",
-             name,
-             collected.size(),
-             epochs * Contexts,
-             waited,
-             epoch_queue.size() != 0 ? "not taken" : "taken"
-             ));
-        return;
-      end
+    wait_entries(name, epochs * Contexts, complete);
+    if (!complete) begin
+      race_failed++;
+      return;
     end
     repeat (20) @(posedge clk);
     if (dump_valid || status_valid || latch_valid) fail($sformatf("%s: output left over", name));
 
     // every entry, in order per channel
     for (int c = 0; c < Contexts; c++) begin
-      epoch_latch_t want[$];
-      epoch_latch_t got[$];
       bit waiting_track = (c == 0 || c == 11);
-      foreach (collected[i]) begin
-        if (int'(collected[i].channel) == Lane * Contexts + c) got.push_back(collected[i]);
-      end
       if (prev_open) begin
         kind = !waiting_track ? LatchDisabled : (c == 0 && !alive) ? LatchDisabled : LatchStopped;
-        want.push_back(absent_entry(c, kind, 5, RacePrevIndex));
+        want[c].push_back(absent_entry(c, kind, 5, RacePrevIndex));
       end
 
       // An epoch at the port before the start is granted is accounted first, with the old track pending.
-      either = 0;
-      kind   = waiting_track ? LatchStopped : LatchDisabled;
+      // When it comes later, either kind is right, so the one seen is expected.
+      kind = waiting_track ? LatchStopped : LatchDisabled;
       if (c == 0 && !alive && !prev_open) begin
+        epoch_latch_t got[$];
+        entries_of(c, got);
         if (epoch_first_seen[6] <= commit_taken_cycle + 1) kind = LatchDisabled;
-        else either = 1;
+        else if (got.size() != 0 && got[0] == absent_entry(c, LatchDisabled, 6, RaceOldIndex))
+          kind = LatchDisabled;
       end
-      want.push_back(absent_entry(c, kind, 6, RaceOldIndex));
+      want[c].push_back(absent_entry(c, kind, 6, RaceOldIndex));
 
       if (c == 0 && alive) begin
         checks++;
         if (restart.latches.size() != 1)
           fail($sformatf("%s: reference has no latch of epoch 7", name));
-        else want.push_back(restart.latches[0]);
+        else want[c].push_back(restart.latches[0]);
       end else begin
-        want.push_back(absent_entry(c, waiting_track ? LatchStopped : LatchDisabled, 7, RaceNewIndex
-                       ));
-      end
-
-      checks++;
-      if (got.size() != want.size()) begin
-        fail($sformatf(
-             "%s: channel %0d gave %0d entries, expected %0d", name, c, got.size(), want.size()));
-        continue;
-      end
-      foreach (want[i]) begin
-        bit match = (got[i] == want[i]);
-        if (either && want[i].epoch == 32'd6) begin
-          match = (got[i] == absent_entry(c, LatchDisabled, 6, RaceOldIndex)) ||
-              (got[i] == absent_entry(c, LatchStopped, 6, RaceOldIndex));
-        end
-        checks++;
-        if (!match) begin
-          fail($sformatf(
-               "%s: channel %0d epoch %0d: expected %s at %0d, seen %s at %0d generation %0d",
-               name,
-               c,
-               want[i].epoch,
-               want[i].kind.name(),
-               want[i].index,
-               got[i].kind.name(),
-               got[i].index,
-               got[i].generation
-               ));
-        end
+        want[c].push_back(absent_entry(c, waiting_track ? LatchStopped : LatchDisabled, 7, RaceNewIndex
+                          ));
       end
     end
+    check_entries(name, want);
   endtask
 
   task automatic scenario_race();
@@ -1454,13 +1328,50 @@ module tb_lane_unit;
     end
   endtask
 
+  // Waits for the epoch entries and the end of the run, and fails after HoldBound cycles.
+  task automatic wait_entries(string name, int count, output bit complete);
+    longint waited = 0;
+    complete = 0;
+    while (collected.size() < count || !all_done()) begin
+      @(posedge clk);
+      if (++waited > HoldBound) begin
+        fail($sformatf(
+             "%s: %0d of %0d epoch entries after %0d cycles, %0d epochs at the port",
+             name,
+             collected.size(),
+             count,
+             waited,
+             epoch_queue.size()
+             ));
+        return;
+      end
+    end
+    complete = 1;
+  endtask
+
+  function automatic void entries_of(int c, output epoch_latch_t got[$]);
+    got.delete();
+    foreach (collected[i]) begin
+      if (int'(collected[i].channel) == Lane * Contexts + c) got.push_back(collected[i]);
+    end
+  endfunction
+
+  // Waits for every expected entry, checks them and ends the scenario.
+  task automatic finish_entries(string name, epoch_latch_t want[Contexts][$]);
+    int count = 0;
+    bit complete;
+    foreach (want[c]) count += want[c].size();
+    wait_entries(name, count, complete);
+    if (!complete) return;
+    check_entries(name, want);
+    wait_done(name);
+  endtask
+
   // The collected entries of every channel, in order, against the expected ones.
   task automatic check_entries(string name, epoch_latch_t want[Contexts][$]);
     for (int c = 0; c < Contexts; c++) begin
       epoch_latch_t got[$];
-      foreach (collected[i]) begin
-        if (int'(collected[i].channel) == Lane * Contexts + c) got.push_back(collected[i]);
-      end
+      entries_of(c, got);
       checks++;
       if (got.size() != want[c].size()) begin
         fail($sformatf(
@@ -1497,49 +1408,26 @@ module tb_lane_unit;
     chan_model first_epoch[Contexts];
     chan_model second_epoch[Contexts];
     chan_cfg_t cfg;
-    chan_commit_t start;
     epoch_latch_t want[Contexts][$];
     longint index_a = 512 * 4 + 40;
     longint index_b = 512 * 14 + 100;
     longint stall_end;
-    longint waited;
     int first;
     int wait_cycles;
-    reset_all();
-    end_block = 18;
-    ready_percent = 70;
-    ring_delay_max = 2;
-    loop_delay = 40;
+    begin_scenario(18, 70, 2, 40);
     collect_latches = 1;
     gatherer_stalled = 1;
     for (int k = 1; k <= 3; k++) begin
-      cfg = make_cfg(
-          short_code(
-              k + 2
-          ),
-          (k == 2) ? ModeVector : ModeScalar,
-          0,
-          0.2 + 0.01 * k,
-          0.01 * k,
-          9 * k,
-          1,
-          1,
-          k + 2
-      );
+      cfg = make_cfg(short_code(k + 2), (k == 2) ? ModeVector : ModeScalar, 0, 0.2 + 0.01 * k,
+                     0.01 * k, 9 * k, 1, 1, k + 2);
       first_epoch[k] = add_track(k, 1, cfg);
-      first_epoch[k].epoch_index = index_a;
-      first_epoch[k].epoch_number = 32'd21;
-      first_epoch[k].run(end_block * 512);
+      run_with_epoch(first_epoch[k], 21, index_a);
       second_epoch[k] = new(Lane * Contexts + k, 1, cfg);
-      second_epoch[k].epoch_index = index_b;
-      second_epoch[k].epoch_number = 32'd22;
-      second_epoch[k].run(end_block * 512);
+      run_with_epoch(second_epoch[k], 22, index_b);
     end
     cfg = make_cfg(short_code(9), ModeScalar, 9, 0.19, 0.03, 20, 1, 1, 9);
     second_epoch[0] = new(Lane * Contexts, 1, cfg);
-    second_epoch[0].epoch_index = index_b;
-    second_epoch[0].epoch_number = 32'd22;
-    second_epoch[0].run(end_block * 512);
+    run_with_epoch(second_epoch[0], 22, index_b);
 
     while (start_events[3] == 0) @(posedge clk);
     epoch_queue.push_back('{number: 32'd21, index: sample_index_t'(index_a)});
@@ -1553,10 +1441,7 @@ module tb_lane_unit;
     // the start, then a commit of another lane whose handshake shows the grant
     first = commit_cycles.size();
     models[0].push_back(second_epoch[0]);
-    start.channel = channel_t'(Lane * Contexts);
-    start.action = CommitStart;
-    start.cfg = second_epoch[0].start_cfg();
-    commit_queue.push_back(start);
+    commit_queue.push_back(start_commit(second_epoch[0]));
     commit_queue.push_back(foreign_commit());
     stall_end = cycle + 20 * longint'(LossHoldLimit);
     while (cycle < stall_end) @(posedge clk);
@@ -1578,23 +1463,14 @@ module tb_lane_unit;
       fail($sformatf("%s: epoch 22 taken while epoch 21 is open", name));
 
     // the gatherer runs again
-    gatherer_stalled = 0;
-    waited = 0;
-    while (collected.size() < 2 * Contexts || !all_done()) begin
-      @(posedge clk);
-      if (++waited > HoldBound) begin
-        fail($sformatf("%s: %0d of %0d epoch entries", name, collected.size(), 2 * Contexts));
-        return;
-      end
-    end
     for (int c = 0; c < Contexts; c++) begin
       if (c >= 1 && c <= 3) want[c].push_back(first_epoch[c].latches[0]);
       else want[c].push_back(absent_entry(c, LatchDisabled, 21, index_a));
       if (c <= 3) want[c].push_back(second_epoch[c].latches[0]);
       else want[c].push_back(absent_entry(c, LatchDisabled, 22, index_b));
     end
-    check_entries(name, want);
-    wait_done(name);
+    gatherer_stalled = 0;
+    finish_entries(name, want);
   endtask
 
   // Epoch 21 opens on three running contexts and epoch 22, whose sample lies beyond the run as after a band reset,
@@ -1616,40 +1492,21 @@ module tb_lane_unit;
     longint waited;
     int first;
     int wait_cycles;
-    reset_all();
-    end_block = 14;
-    ready_percent = 100;
-    ring_delay_max = 2;
-    loop_delay = 40;
+    begin_scenario(14, 100, 2, 40);
     collect_latches = 1;
     gatherer_turn = GathererTurn;
     for (int k = 1; k <= 3; k++) begin
       chan_model m;
-      cfg = make_cfg(
-          short_code(
-              k + 5
-          ),
-          (k == 2) ? ModeVector : ModeScalar,
-          0,
-          0.21,
-          0.01 * k,
-          7 * k,
-          1,
-          1,
-          k + 5
-      );
+      cfg = make_cfg(short_code(k + 5), (k == 2) ? ModeVector : ModeScalar, 0, 0.21, 0.01 * k,
+                     7 * k, 1, 1, k + 5);
       m = add_track(k, 1, cfg);
       m.run(end_block * 512);
       m.truncated = 1;
     end
     cfg = make_cfg(short_code(11), ModeScalar, 8, 0.19, 0.02, 30, 1, 1, 11);
     restart = new(Lane * Contexts, 1, cfg);
-    restart.epoch_index = index_c;
-    restart.epoch_number = 32'd23;
-    restart.run(end_block * 512);
-    start.channel = channel_t'(Lane * Contexts);
-    start.action = CommitStart;
-    start.cfg = restart.start_cfg();
+    run_with_epoch(restart, 23, index_c);
+    start = start_commit(restart);
 
     while (start_events[3] == 0 || slowest_block() < 2) @(posedge clk);
     epoch_queue.push_back('{number: 32'd21, index: sample_index_t'(index_a)});
@@ -1691,14 +1548,6 @@ module tb_lane_unit;
 
     while (start_events[0] == 0) @(posedge clk);
     epoch_queue.push_back('{number: 32'd23, index: sample_index_t'(index_c)});
-    waited = 0;
-    while (collected.size() < 3 * Contexts || !all_done()) begin
-      @(posedge clk);
-      if (++waited > HoldBound) begin
-        fail($sformatf("%s: %0d of %0d epoch entries", name, collected.size(), 3 * Contexts));
-        return;
-      end
-    end
     for (int c = 0; c < Contexts; c++) begin
       latch_kind_e kind = (c >= 1 && c <= 3) ? LatchStopped : LatchDisabled;
       want[c].push_back(absent_entry(c, kind, 21, index_a));
@@ -1706,8 +1555,7 @@ module tb_lane_unit;
       if (c == 0) want[c].push_back(restart.latches[0]);
       else want[c].push_back(absent_entry(c, kind, 23, index_c));
     end
-    check_entries(name, want);
-    wait_done(name);
+    finish_entries(name, want);
   endtask
 
   // SCENARIO: RESET IN TRAFFIC
@@ -1718,11 +1566,7 @@ module tb_lane_unit;
     chan_cfg_t cfg;
     nco_cmd_t c;
     longint epoch_sample = 512 * 4 + 301;
-    reset_all();
-    end_block = 40;
-    ready_percent = 90;
-    ring_delay_max = 2;
-    loop_delay = 40;
+    begin_scenario(40, 90, 2, 40);
     for (int k = 0; k < 4; k++) begin
       cfg  = make_cfg(short_code(k), ModeScalar, 0, 0.2, 0.01, 5 * k, 1, 1, k);
       m[k] = add_track(k, 1, cfg);
@@ -1735,33 +1579,11 @@ module tb_lane_unit;
     // reset with everything in flight
     rst_n <= 1'b0;
     @(posedge clk);
-    foreach (models[k]) begin
-      models[k].delete();
-      hold_update[k] = 0;
-      held_update[k].delete();
-      dumps_seen[k] = 0;
-    end
-    commit_queue.delete();
-    host_cmds.delete();
-    expected_status.delete();
-    expected_latch.delete();
-    epoch_queue.delete();
-    block_done_cycle.delete();
+    clear_tracks();
     end_block = 12;
     for (int k = 0; k < 4; k++) begin
-      cfg = make_cfg(
-          short_code(
-              k + 3
-          ),
-          (k == 1) ? ModeHybrid : ModeScalar,
-          (k == 3) ? 6 : 0,
-          0.22,
-          -0.01,
-          7 * k,
-          1,
-          1,
-          k + 3
-      );
+      cfg = make_cfg(short_code(k + 3), (k == 1) ? ModeHybrid : ModeScalar, (k == 3) ? 6 : 0, 0.22,
+                     -0.01, 7 * k, 1, 1, k + 3);
       m[k] = add_track(k, 1, cfg);
       if (k == 0) begin
         c = make_cmd(0, 300, 512 * 2 + 17);
@@ -1778,12 +1600,7 @@ module tb_lane_unit;
       if (m[k].latches.size() == 1) expected_latch[Lane*Contexts+k] = m[k].latches[0];
     end
     for (int k = 3; k < Contexts; k++) begin
-      epoch_latch_t a = '0;
-      a.channel = channel_t'(Lane * Contexts + k);
-      a.kind = (k == 3) ? LatchNotStarted : LatchDisabled;
-      a.epoch = 32'd11;
-      a.index = sample_index_t'(epoch_sample);
-      expected_latch[Lane*Contexts+k] = a;
+      expect_absent(k, (k == 3) ? LatchNotStarted : LatchDisabled, 11, epoch_sample);
     end
     repeat (3) @(posedge clk);
     if (dump_valid || status_valid || latch_valid || event_valid || done_valid)
@@ -1792,14 +1609,7 @@ module tb_lane_unit;
       fail("reset: ready during reset");
     rst_n <= 1'b1;
     scenario_start = cycle;
-    background = 1;
-    fork
-      begin
-        while (start_events[3] == 0) @(posedge clk);
-        epoch_queue.push_back('{number: 32'd11, index: sample_index_t'(epoch_sample)});
-        background--;
-      end
-    join_none
+    epoch_after_start(3, 11, epoch_sample);
     wait_done("reset");
   endtask
 
@@ -1809,17 +1619,12 @@ module tb_lane_unit;
     chan_model m[3];
     int expected_dumps[3];
     longint epoch_sample = 512 * 6 + 100;
-    reset_all();
-    end_block = 10;
-    ready_percent = 90;
-    ring_delay_max = 2;
-    loop_delay = 40;
+    begin_scenario(10, 90, 2, 40);
     ring_cfg::overrun_block = 4;
     for (int k = 0; k < 3; k++) begin
       nco_cmd_t c;
-      chan_cfg_t cfg = make_cfg(
-          short_code(k + 1), (k == 2) ? ModeVector : ModeScalar, 0, 0.21, 0.01, 11 * k, 1, 1, k
-      );
+      chan_cfg_t cfg = make_cfg(short_code(k + 1), (k == 2) ? ModeVector : ModeScalar, 0, 0.21,
+                                0.01, 11 * k, 1, 1, k);
       m[k] = add_track(k, 1, cfg);
       c = make_cmd(k, 400 + k, 512 * 8 + k);
       c.carr_adjust = 32'sd5;
@@ -1838,21 +1643,9 @@ module tb_lane_unit;
       end
     end
     for (int k = 0; k < Contexts; k++) begin
-      epoch_latch_t a = '0;
-      a.channel = channel_t'(Lane * Contexts + k);
-      a.kind = (k < 3) ? LatchStopped : LatchDisabled;
-      a.epoch = 32'd12;
-      a.index = sample_index_t'(epoch_sample);
-      expected_latch[Lane*Contexts+k] = a;
+      expect_absent(k, (k < 3) ? LatchStopped : LatchDisabled, 12, epoch_sample);
     end
-    background = 1;
-    fork
-      begin
-        while (start_events[2] == 0) @(posedge clk);
-        epoch_queue.push_back('{number: 32'd12, index: sample_index_t'(epoch_sample)});
-        background--;
-      end
-    join_none
+    epoch_after_start(2, 12, epoch_sample);
     wait_done("overrun");
     for (int k = 0; k < 3; k++) begin
       checks++;
@@ -1867,16 +1660,20 @@ module tb_lane_unit;
     ring_cfg::overrun_block = -1;
   endtask
 
+  // Cycles per block period from the end of one block to the end of a later one, at most 3840.
+  task automatic check_block_rate(string name, longint first, longint last, string what);
+    real per_block = real'(block_done_cycle[last] - block_done_cycle[first]) / real'(last - first);
+    $display("%s: %0.1f cycles per block period with twelve contexts %s (limit 3840)", name,
+             per_block, what);
+    checks++;
+    if (per_block > 3840.0)
+      fail($sformatf("%s: %0.1f cycles per block exceeds 3840", name, per_block));
+  endtask
+
   // SCENARIO: ORDINARY BLOCKS
   // Twelve contexts that do not dump, for the per-pass overhead of a plain block.
   task automatic scenario_ordinary();
-    longint cycles;
-    real per_block;
-    reset_all();
-    end_block = 20;
-    ready_percent = 100;
-    ring_delay_max = 0;
-    loop_delay = 64;
+    begin_scenario(20, 100, 0, 64);
     for (int k = 0; k < Contexts; k++) begin
       chan_cfg_t cfg = make_cfg(short_code(k), ModeScalar, 0, 0.2, 0.01 * k, 9 * k + 3, 1000, 1, k);
       void'(add_track(k, 1, cfg));
@@ -1884,42 +1681,23 @@ module tb_lane_unit;
       if (models[k][0].dumps.size() != 0) fail("ordinary: no dump expected");
     end
     wait_done("ordinary");
-    cycles = block_done_cycle[16] - block_done_cycle[4];
-    per_block = real'(cycles) / 12.0;
-    $display("ordinary: %0.1f cycles per block period with twelve contexts and no dump", per_block);
-    checks++;
-    if (per_block > 3840.0)
-      fail($sformatf("ordinary: %0.1f cycles per block exceeds 3840", per_block));
+    check_block_rate("ordinary", 4, 16, "and no dump");
   endtask
 
   // SCENARIO: BUDGET
   // Twelve scalar contexts with a one-block code period, so every context dumps in every block.
   task automatic scenario_budget();
-    longint cycles;
-    real per_block;
-    reset_all();
-    end_block = 26;
-    ready_percent = 100;
-    ring_delay_max = 0;
-    loop_delay = 64;
+    begin_scenario(26, 100, 0, 64);
     for (int k = 0; k < Contexts; k++) begin
-      chan_cfg_t cfg = make_cfg(
-          short_code(k), ModeScalar, 0, 127.0 / 512.0, 0.01 * k, 9 * k + 3, 1, 1, k
-      );
+      chan_cfg_t cfg = make_cfg(short_code(k), ModeScalar, 0, 127.0 / 512.0, 0.01 * k, 9 * k + 3,
+                                1, 1, k);
       cfg.code_step = 48'(127) << 39;
       void'(add_track(k, 1, cfg));
       models[k][0].run(end_block * 512);
       if (models[k][0].dumps.size() != end_block) fail("budget: one dump per block expected");
     end
     wait_done("budget");
-    cycles = block_done_cycle[22] - block_done_cycle[6];
-    per_block = real'(cycles) / 16.0;
-    $display(
-        "budget: %0.1f cycles per block period with twelve contexts dumping in every block (limit 3840)",
-        per_block);
-    checks++;
-    if (per_block > 3840.0)
-      fail($sformatf("budget: %0.1f cycles per block exceeds 3840", per_block));
+    check_block_rate("budget", 6, 22, "dumping in every block");
   endtask
 
   initial begin
@@ -1942,13 +1720,9 @@ module tb_lane_unit;
     scenario_race();
     scenario_hold_stall();
     scenario_hold_loss();
-    if (errors == 0 && checks > 0) begin
-      $display("%0d checks", checks);
-      $display("PASS");
-    end else begin
-      $fatal(1, "%0d errors", errors);
-    end
-    $finish;
+    tb_verdict(checks, errors);
   end
+
+  `include "nen_tb_verdict.svh"
 
 endmodule
