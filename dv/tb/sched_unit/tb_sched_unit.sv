@@ -58,23 +58,75 @@ module tb_sched_unit;
       .event_valid_i    (event_valid)
   );
 
-  nen_lane_sched_props #(
-      .LANES   (Lanes),
-      .CONTEXTS(Contexts)
-  ) u_props (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .published_block_i(published_block),
-      .published_valid_i(published_valid),
-      .release_block_o  (release_block),
-      .release_valid_o  (release_valid),
-      .dispatch_o       (dispatch),
-      .dispatch_valid_o (dispatch_valid),
-      .dispatch_ready_i (dispatch_ready),
-      .done_i           (done),
-      .done_valid_i     (done_valid),
-      .event_i          (event_data),
-      .event_valid_i    (event_valid)
+  // PROOF PROPERTIES AND INVARIANTS
+  // The reference state and properties of the proof are bound into the scheduler, and the
+  // invariants compare that state with the scheduler's own, wired as in the proof harness.
+  bind nen_lane_sched nen_lane_sched_props #(
+      .LANES   (LANES),
+      .CONTEXTS(CONTEXTS)
+  ) u_props (.*);
+
+  localparam int unsigned LevelWidth = $clog2(RingBlocks + 2);
+
+  block_num_t                                published_prev;
+  block_num_t    [      2:0]                 sched_published;
+  logic          [      2:0]                 sched_published_valid;
+  logic          [Total-1:0]                 sched_settled;
+  logic          [Total-1:0][LevelWidth-1:0] sched_level;
+  block_num_t    [Total-1:0]                 sched_cursor_block;
+  block_offset_t [Total-1:0]                 sched_cursor_offset;
+  block_num_t    [Total-1:0]                 model_cursor_block;
+  block_offset_t [Total-1:0]                 model_cursor_offset;
+  block_num_t    [Total-1:0]                 model_pass_block;
+  block_offset_t [Total-1:0]                 model_pass_offset;
+
+  always @(posedge clk) published_prev <= published_block;
+
+  assign sched_published = {u_dut.published_level_q, u_dut.published_diff_q, u_dut.published_q};
+  assign sched_published_valid = {
+    u_dut.published_valid_level_q, u_dut.published_valid_diff_q, u_dut.published_valid_q
+  };
+
+  for (genvar i = 0; i < Total; i++) begin : g_state
+    assign sched_settled[i]       = u_dut.settle_q[i] == '0;
+    assign sched_level[i]         = u_dut.level_q[i];
+    assign sched_cursor_block[i]  = u_dut.cursor_block_q[i];
+    assign sched_cursor_offset[i] = u_dut.cursor_offset_q[i];
+    assign model_cursor_block[i]  = u_dut.u_props.cursor_block_m[i];
+    assign model_cursor_offset[i] = u_dut.u_props.cursor_offset_m[i];
+    assign model_pass_block[i]    = u_dut.u_props.pass_block_m[i];
+    assign model_pass_offset[i]   = u_dut.u_props.pass_offset_m[i];
+  end
+
+  nen_lane_sched_inv #(
+      .LANES      (Lanes),
+      .CONTEXTS   (Contexts),
+      .RING_BLOCKS(int'(RingBlocks))
+  ) u_inv (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .published_prev_i       (published_prev),
+      .sched_published_i      (sched_published),
+      .sched_published_valid_i(sched_published_valid),
+      .dispatch_i             (dispatch),
+      .dispatch_valid_i       (dispatch_valid),
+      .sched_enabled_i        (u_dut.enabled_q),
+      .sched_in_flight_i      (u_dut.in_flight_q),
+      .sched_wait_i           (u_dut.wait_q),
+      .sched_resume_i         (u_dut.resume_q),
+      .sched_cursor_block_i   (sched_cursor_block),
+      .sched_cursor_offset_i  (sched_cursor_offset),
+      .sched_settled_i        (sched_settled),
+      .sched_level_i          (sched_level),
+      .model_enabled_i        (u_dut.u_props.enabled_m),
+      .model_in_flight_i      (u_dut.u_props.in_flight_m),
+      .model_wait_i           (u_dut.u_props.wait_m),
+      .model_resume_i         (u_dut.u_props.resume_m),
+      .model_void_i           (u_dut.u_props.void_m),
+      .model_cursor_block_i   (model_cursor_block),
+      .model_cursor_offset_i  (model_cursor_offset),
+      .model_pass_block_i     (model_pass_block),
+      .model_pass_offset_i    (model_pass_offset)
   );
 
   // STIMULUS SETTINGS
@@ -93,20 +145,20 @@ module tb_sched_unit;
   bit resume_due[Total];
   bit in_flight[Total];
   bit scalar[Total];
-  int unsigned generation[Total];
-  longint unsigned consumed[Total];  // next sample index the context must process
-  longint unsigned dump_block[Total];  // block of its last dump
+  int unsigned generation[Total] = '{default: 0};
+  longint unsigned consumed[Total] = '{default: 0};  // next sample index the context must process
+  longint unsigned dump_block[Total] = '{default: 0};  // block of its last dump
   bit dumped[Total];
 
   // what the scheduler could have seen one cycle earlier
-  longint unsigned changed_cycle[Total];
-  longint unsigned before_block[Total];
-  longint unsigned before_offset[Total];
+  longint unsigned changed_cycle[Total] = '{default: 0};
+  longint unsigned before_block[Total] = '{default: 0};
+  longint unsigned before_offset[Total] = '{default: 0};
   bit before_enabled[Total];
   bit before_resume[Total];
 
   bit was_ready[Total];
-  longint unsigned ready_since[Total];
+  longint unsigned ready_since[Total] = '{default: 0};
   longint unsigned started_cycle[Total];
   int unsigned others[Total];
 
@@ -674,16 +726,7 @@ module tb_sched_unit;
   endtask
 
   initial begin
-    for (int unsigned i = 0; i < Total; i++) begin
-      generation[i] = 0;
-      scalar[i] = (i % 3) != 2;
-      consumed[i] = 0;
-      changed_cycle[i] = 0;
-      before_block[i] = 0;
-      before_offset[i] = 0;
-      ready_since[i] = 0;
-      dump_block[i] = 0;
-    end
+    for (int unsigned i = 0; i < Total; i++) scalar[i] = (i % 3) != 2;
 
     // reset, then starts in the first cycle out of it
     rst_n = 1'b0;
