@@ -3,6 +3,7 @@
 #include <stdint.h>
 #include <string.h>
 
+#include "../../model/nen_model_noise.h"
 #include "lock_model.h"
 
 #ifdef __cplusplus
@@ -90,28 +91,6 @@ typedef struct {
 
 static synth_channel synth[LOCK_CHANNELS];
 
-static uint64_t next_random(uint64_t *state) {
-  uint64_t x = *state;
-  x ^= x >> 12;
-  x ^= x << 25;
-  x ^= x >> 27;
-  *state = x;
-  return x * 0x2545F4914F6CDD1Dull;
-}
-
-static double uniform(uint64_t *state) { return ((next_random(state) >> 11) + 0.5) / 9007199254740992.0; }
-
-static double gaussian(uint64_t *state) {
-  double u = uniform(state), v = uniform(state);
-  return sqrt(-2.0 * log(u)) * cos(TWO_PI * v);
-}
-
-static int32_t to_acc(double value) {
-  if (value > 2147483647.0) return INT32_MAX;
-  if (value < -2147483648.0) return INT32_MIN;
-  return (int32_t)lrint(value);
-}
-
 static int data_bit(const synth_channel *s, int64_t bit) {
   uint64_t h = s->seed * 0x9E3779B97F4A7C15ull + (uint64_t)bit * 0xBF58476D1CE4E5B9ull;
   h ^= h >> 31;
@@ -153,11 +132,11 @@ void synth_next(int channel, int *acc, long long *index, int *code_epoch) {
   int64_t bit = (int64_t)((first - s->origin) / ((uint64_t)SAMPLES_PER_MS * MS_PER_BIT));
   double sign = (s->data && data_bit(s, bit)) ? -1.0 : 1.0;
   double level = s->signal ? sign * s->amplitude : 0.0;
-  double phi = s->phase + s->phase_jitter * gaussian(&s->rng);
-  acc[0] = to_acc(level * cos(phi) + s->sigma * gaussian(&s->rng));
-  acc[1] = to_acc(level * sin(phi) + s->sigma * gaussian(&s->rng));
-  acc[2] = to_acc(s->sigma * gaussian(&s->rng));
-  acc[3] = to_acc(s->sigma * gaussian(&s->rng));
+  double phi = s->phase + s->phase_jitter * nen_noise_gaussian(&s->rng);
+  acc[0] = nen_noise_to_acc(level * cos(phi) + s->sigma * nen_noise_gaussian(&s->rng));
+  acc[1] = nen_noise_to_acc(level * sin(phi) + s->sigma * nen_noise_gaussian(&s->rng));
+  acc[2] = nen_noise_to_acc(s->sigma * nen_noise_gaussian(&s->rng));
+  acc[3] = nen_noise_to_acc(s->sigma * nen_noise_gaussian(&s->rng));
   s->next_index = first + (uint64_t)SAMPLES_PER_MS * s->ms;
   s->code_epoch += (uint32_t)s->ms;
   *index = (long long)s->next_index;

@@ -5,6 +5,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/nen_model_noise.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -50,31 +52,9 @@ typedef struct {
 
 static jitter_setup setup;
 
-static uint64_t next_random(uint64_t *state) {
-  uint64_t x = *state;
-  x ^= x >> 12;
-  x ^= x << 25;
-  x ^= x >> 27;
-  *state = x;
-  return x * 0x2545F4914F6CDD1Dull;
-}
-
-static double uniform(uint64_t *state) { return ((next_random(state) >> 11) + 0.5) / 9007199254740992.0; }
-
-static double gaussian(uint64_t *state) {
-  double u = uniform(state), v = uniform(state);
-  return sqrt(-2.0 * log(u)) * cos(TWO_PI * v);
-}
-
 static double triangle(double offset) {
   double a = fabs(offset);
   return a < 1.0 ? 1.0 - a : 0.0;
-}
-
-static int32_t to_acc(double value) {
-  if (value > 2147483647.0) return INT32_MAX;
-  if (value < -2147483648.0) return INT32_MIN;
-  return (int32_t)lrint(value);
 }
 
 // Parameter file lines: "name value..." as written by test.py.
@@ -171,7 +151,7 @@ void jitter_dump(int c, int *acc) {
   double residual = freq + m->doppler_rate * T / 2.0 - nco_freq;
   (void)nco_rate;
 
-  if (k % 2 == 0 && k > 0 && (next_random(&m->rng) & 1)) m->bit = -m->bit;
+  if (k % 2 == 0 && k > 0 && (nen_noise_next(&m->rng) & 1)) m->bit = -m->bit;
 
   // correlated noise on the three taps, spacing half a chip
   double amplitude = sqrt(2.0 * setup.sigma * setup.sigma * pow(10.0, setup.cn0_dbhz / 10.0) * T);
@@ -179,7 +159,9 @@ void jitter_dump(int c, int *acc) {
   double loss = fabs(x) < 1e-12 ? 1.0 : sin(x) / x;
   double n[2][3];
   for (int r = 0; r < 2; r++) {
-    double g0 = gaussian(&m->rng), g1 = gaussian(&m->rng), g2 = gaussian(&m->rng);
+    double g0 = nen_noise_gaussian(&m->rng);
+    double g1 = nen_noise_gaussian(&m->rng);
+    double g2 = nen_noise_gaussian(&m->rng);
     n[r][0] = g0;
     n[r][1] = 0.5 * g0 + 0.8660254037844386 * g1;
     n[r][2] = 0.5773502691896258 * g1 + 0.816496580927726 * g2;
@@ -188,8 +170,8 @@ void jitter_dump(int c, int *acc) {
   double wrapped = phase_error - floor(phase_error + 0.5);
   for (int tap = 0; tap < 3; tap++) {
     double level = m->bit * amplitude * loss * triangle(code_error + offsets[tap]);
-    acc[2 * tap] = to_acc(level * cos(TWO_PI * wrapped) + setup.sigma * n[0][tap]);
-    acc[2 * tap + 1] = to_acc(level * sin(TWO_PI * wrapped) + setup.sigma * n[1][tap]);
+    acc[2 * tap] = nen_noise_to_acc(level * cos(TWO_PI * wrapped) + setup.sigma * n[0][tap]);
+    acc[2 * tap + 1] = nen_noise_to_acc(level * sin(TWO_PI * wrapped) + setup.sigma * n[1][tap]);
   }
 
   // Costas tracking is blind to half cycles, so the error is taken modulo one half.
