@@ -12,7 +12,8 @@ module tb_code_fill;
   localparam int PortHost = Lanes + 1;
   localparam int ScratchBase = 2048;  // host writes here while codes run
   localparam int ScratchWords = 512;
-  localparam longint WatchdogCycles = 4_000_000;
+  localparam int TbHalfPeriod = 1302;
+  localparam longint TbWatchdogCycles = 4_000_000;
 
   typedef enum int {
     KindLfsr,
@@ -33,22 +34,10 @@ module tb_code_fill;
     logic [5:0]     prn;  // nonzero: first ten chips against the C/A table
   } job_t;
 
-  typedef struct packed {
-    longint due;
-    word_t  data;
-  } read_t;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
   int unsigned checks = 0;
 
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
-  end
+  `include "dv/common/nen_tb_base.svh"
+  `include "dv/common/nen_code_ram_check.svh"
 
   // DUT
   logic           [Lanes-1:0] fill_valid;
@@ -335,10 +324,9 @@ module tb_code_fill;
   end
 
   // RAM PORTS OF THE TESTBENCH
-  // The acquisition port reads, the host port writes and reads. Expected data is taken at the grant, because
-  // accesses reach the RAM in grant order.
+  // The acquisition port reads, the host port writes and reads.
   localparam int TbPorts = 2;
-  read_t expect_read[TbPorts][$];
+  code_read_t expect_read[TbPorts][$];
   int port_pct[TbPorts];
   int port_mode[TbPorts];  // 0 idle, 1 reads, 2 host load, 3 reads and scratch writes
   word_t load_data[$];
@@ -360,27 +348,11 @@ module tb_code_fill;
           if (ram_req[Port].write) begin
             model.ram[ram_req[Port].addr] = ram_req[Port].wdata;
           end else begin
-            read_t r;
-            r.due  = cycle + CodeRamReadLatency;
-            r.data = model.ram[ram_req[Port].addr];
-            expect_read[p].push_back(r);
+            expect_read[p].push_back(code_read_at_grant(model.ram[ram_req[Port].addr]));
           end
         end
 
-        if (ram_rsp[Port].valid) begin
-          read_t r;
-          if (expect_read[p].size() == 0) $fatal(1, "port %0d: read data without a read", Port);
-          r = expect_read[p].pop_front();
-          if (r.due != cycle)
-            $fatal(1, "port %0d: read data at cycle %0d, due %0d", Port, cycle, r.due);
-          if (ram_rsp[Port].rdata !== r.data) begin
-            $fatal(1, "port %0d: read %h, expected %h", Port, ram_rsp[Port].rdata, r.data);
-          end
-          checks++;
-        end
-        if (expect_read[p].size() != 0 && expect_read[p][0].due < cycle) begin
-          $fatal(1, "port %0d: read data missing", Port);
-        end
+        code_read_check(Port, expect_read[p], ram_rsp[Port]);
 
         if (!ram_valid[Port] || ram_ready[Port]) begin
           automatic code_ram_req_t req = '0;
@@ -446,10 +418,7 @@ module tb_code_fill;
 
   task automatic reset_pulse(int cycles);
     @(negedge clk);
-    rst_n = 1'b0;
-    wait_cycles(cycles);
-    @(negedge clk);
-    rst_n = 1'b1;
+    tb_reset(0, cycles, TbHalfPeriod);
   endtask
 
   task automatic build_random_jobs(int per_lane);
@@ -466,6 +435,7 @@ module tb_code_fill;
     code_gen_state_t state;
 
     int unsigned seed = 1;
+    rst_n = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     for (int l = 0; l < Lanes; l++) begin

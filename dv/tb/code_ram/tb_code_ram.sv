@@ -10,27 +10,13 @@ module tb_code_ram;
   localparam int PortHost = Lanes + 1;
   localparam int Words = 4096;
   localparam int FullLoadCycles = 20000;
-  localparam longint WatchdogCycles = 400_000;
+  localparam int TbHalfPeriod = 1302;
+  localparam longint TbWatchdogCycles = 400_000;
 
-  typedef logic [63:0] word_t;
-
-  typedef struct packed {
-    longint due;
-    word_t  data;
-    logic   known;  // the word was written since time zero
-  } read_t;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
   int unsigned checks = 0;
 
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
-  end
+  `include "dv/common/nen_tb_base.svh"
+  `include "dv/common/nen_code_ram_check.svh"
 
   logic          [Ports-1:0] req_valid;
   logic          [Ports-1:0] req_ready;
@@ -50,9 +36,9 @@ module tb_code_ram;
 
   // PORT DRIVERS
   // Mode 0 idle, 1 random reads at pct, 2 reads on every cycle, 3 host load of the whole RAM.
-  word_t model[Words];
+  logic [63:0] model[Words];
   bit written[Words];
-  read_t expect_read[Ports][$];
+  code_read_t expect_read[Ports][$];
   int mode[Ports];
   int pct[Ports];
   int grants[Ports];
@@ -85,11 +71,7 @@ module tb_code_ram;
             model[req[p].addr]   = req[p].wdata;
             written[req[p].addr] = 1;
           end else begin
-            read_t r;
-            r.due   = cycle + CodeRamReadLatency;
-            r.data  = model[req[p].addr];
-            r.known = written[req[p].addr];
-            expect_read[p].push_back(r);
+            expect_read[p].push_back(code_read_at_grant(model[req[p].addr], written[req[p].addr]));
           end
         end else if (req_valid[p] && !first_cycle) begin
           waited[p]++;
@@ -97,18 +79,7 @@ module tb_code_ram;
           if (waited[p] >= Ports) $fatal(1, "port %0d waited %0d cycles", p, waited[p]);
         end
 
-        if (rsp[p].valid) begin
-          read_t r;
-          if (expect_read[p].size() == 0) $fatal(1, "port %0d: read data without a read", p);
-          r = expect_read[p].pop_front();
-          if (r.due != cycle)
-            $fatal(1, "port %0d: read data at cycle %0d, due %0d", p, cycle, r.due);
-          if (r.known && rsp[p].rdata !== r.data)
-            $fatal(1, "port %0d: read %h, expected %h", p, rsp[p].rdata, r.data);
-          checks++;
-        end
-        if (expect_read[p].size() != 0 && expect_read[p][0].due < cycle)
-          $fatal(1, "port %0d: data missing", p);
+        code_read_check(p, expect_read[p], rsp[p]);
 
         if (!req_valid[p] || req_ready[p]) begin
           automatic code_ram_req_t next = '0;
@@ -188,14 +159,12 @@ module tb_code_ram;
 
   task automatic reset_pulse(int cycles);
     @(negedge clk);
-    rst_n = 1'b0;
-    wait_cycles(cycles);
-    @(negedge clk);
-    rst_n = 1'b1;
+    tb_reset(0, cycles, TbHalfPeriod);
   endtask
 
   initial begin
     int unsigned seed = 1;
+    rst_n = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     foreach (written[a]) written[a] = 0;

@@ -1,0 +1,33 @@
+// Read check of a code RAM port, included in a testbench module after nen_tb_base.svh. The module
+// declares the counter checks first.
+
+  // CODE RAM READ CHECK
+  typedef struct packed {
+    longint      due;
+    logic [63:0] data;
+    logic        known;  // the word was written since time zero
+  } code_read_t;
+
+  // Expected data is taken at the grant, because accesses reach the RAM in grant order.
+  function automatic code_read_t code_read_at_grant(logic [63:0] data, bit known = 1'b1);
+    code_read_t read;
+    read.due   = longint'(cycle) + longint'(CodeRamReadLatency);
+    read.data  = data;
+    read.known = known;
+    return read;
+  endfunction
+
+  function automatic void code_read_check(int port, inout code_read_t expected[$], input code_ram_rsp_t rsp);
+    if (rsp.valid) begin
+      code_read_t read;
+      if (expected.size() == 0) $fatal(1, "port %0d: read data without a read", port);
+      read = expected.pop_front();
+      if (read.due != longint'(cycle))
+        $fatal(1, "port %0d: read data at cycle %0d, due %0d", port, cycle, read.due);
+      if (read.known && rsp.rdata !== read.data)
+        $fatal(1, "port %0d: read %h, expected %h", port, rsp.rdata, read.data);
+      checks++;
+    end
+    if (expected.size() != 0 && expected[0].due < longint'(cycle))
+      $fatal(1, "port %0d: read data missing", port);
+  endfunction
