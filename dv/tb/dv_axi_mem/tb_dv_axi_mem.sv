@@ -7,9 +7,13 @@ module tb_dv_axi_mem;
 
   localparam int unsigned Bursts = 300;
   localparam longint unsigned Window = 64'h1_0000;
+  localparam realtime TbHalfPeriod = 1302.083ps;
+  localparam longint TbWatchdogCycles = 768_000;  // 2 ms
+  localparam int unsigned TbRandomSeed = 32'h1234_5678;
 
-  logic     clk = 1'b0;
-  logic     rst_n;
+  `include "dv/common/nen_tb_base.svh"
+  `include "dv/common/nen_tb_check.svh"
+
   axi_req_t req;
   axi_rsp_t rsp;
 
@@ -27,11 +31,6 @@ module tb_dv_axi_mem;
     req.b_ready = b_ready;
   end
 
-  int unsigned checks;
-  int unsigned rand_state = 32'h1234_5678;
-
-  always #(1302.083ps) clk = ~clk;
-
   nen_axi_mem #(
       .SEED(3)
   ) u_mem (
@@ -40,23 +39,6 @@ module tb_dv_axi_mem;
       .req_i (req),
       .rsp_o (rsp)
   );
-
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "%s", what);
-  endfunction
-
-  initial begin
-    #(2ms);
-    $fatal(1, "watchdog");
-  end
 
   // BURST PLAN
   typedef struct {
@@ -186,6 +168,14 @@ module tb_dv_axi_mem;
                                                         u_mem.violations - start_count, added));
   endtask
 
+  // one burst that breaks one rule
+  task automatic rule_break(logic [AxiAddrWidth-1:0] addr, int unsigned len, logic [1:0] burst,
+                            int unsigned beats, int unsigned last_at, string what);
+    int unsigned start_count = u_mem.violations;
+    raw_burst(addr, len, burst, beats, last_at);
+    expect_violations(start_count, 1, what);
+  endtask
+
   // STIMULUS
   initial begin
     int unsigned v;
@@ -242,21 +232,11 @@ module tb_dv_axi_mem;
     u_mem.w_ready_permille = 1000;
     u_mem.error_lo = '1;
     u_mem.error_hi = '0;
-    v = u_mem.violations;
-    raw_burst(64'h2000, 3, 2'b00, 4, 3);
-    expect_violations(v, 1, "FIXED burst");
-    v = u_mem.violations;
-    raw_burst(64'h2fc0, 7, 2'b01, 8, 7);
-    expect_violations(v, 1, "4 KB crossing");
-    v = u_mem.violations;
-    raw_burst(64'h3000, 16, 2'b01, 17, 16);
-    expect_violations(v, 1, "len 16");
-    v = u_mem.violations;
-    raw_burst(64'h3400, 3, 2'b01, 3, 2);
-    expect_violations(v, 1, "early w_last");
-    v = u_mem.violations;
-    raw_burst(64'h3408, 0, 2'b01, 1, 0);
-    expect_violations(v, 1, "unaligned address");
+    rule_break(64'h2000, 3, 2'b00, 4, 3, "FIXED burst");
+    rule_break(64'h2fc0, 7, 2'b01, 8, 7, "4 KB crossing");
+    rule_break(64'h3000, 16, 2'b01, 17, 16, "len 16");
+    rule_break(64'h3400, 3, 2'b01, 3, 2, "early w_last");
+    rule_break(64'h3408, 0, 2'b01, 1, 0, "unaligned address");
 
     // valid withdrawn before ready
     v = u_mem.violations;
@@ -282,8 +262,8 @@ module tb_dv_axi_mem;
     check(u_mem.violations >= v + 1, "valid in reset not flagged");
     check(rsp.aw_ready == 1'b0 && rsp.w_ready == 1'b0 && rsp.b_valid == 1'b0, "slave not quiet in reset");
 
-    $display("checks %0d", checks);
-    $display("PASS");
+    $display("checks %0d, failures %0d", checks, failures);
+    if (failures == 0) $display("PASS");
     $finish;
   end
 

@@ -7,16 +7,15 @@ module tb_dv_axil_host;
 
   localparam int unsigned Registers = 16;
   localparam int unsigned Transactions = 400;
+  localparam realtime TbHalfPeriod = 1302.083ps;
+  localparam longint TbWatchdogCycles = 384_000;  // 1 ms
+  localparam int unsigned TbRandomSeed = 32'h0bad_cafe;
 
-  logic      clk = 1'b0;
-  logic      rst_n;
+  `include "dv/common/nen_tb_base.svh"
+  `include "dv/common/nen_tb_check.svh"
+
   axil_req_t req;
   axil_rsp_t rsp;
-
-  int unsigned checks;
-  int unsigned rand_state = 32'h0bad_cafe;
-
-  always #(1302.083ps) clk = ~clk;
 
   nen_axil_host #(
       .SEED(11)
@@ -26,23 +25,6 @@ module tb_dv_axil_host;
       .req_o (req),
       .rsp_i (rsp)
   );
-
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) $fatal(1, "%s", what);
-  endfunction
-
-  initial begin
-    #(1ms);
-    $fatal(1, "watchdog");
-  end
 
   // REGISTER FILE SLAVE
   // Sixteen words at 0x00 to 0x3c, SLVERR elsewhere, random ready and response delays.
@@ -167,8 +149,8 @@ module tb_dv_axil_host;
     u_host.write(32'hc, 32'h1234_5678);
     u_host.read_check(32'hc, 32'h1234_5678);
 
-    $display("checks %0d, host checks %0d", checks, u_host.checks);
-    $display("PASS");
+    $display("checks %0d, failures %0d, host checks %0d", checks, failures, u_host.checks);
+    if (failures == 0) $display("PASS");
     $finish;
   end
 
