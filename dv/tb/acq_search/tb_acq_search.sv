@@ -6,111 +6,36 @@ module tb_acq_search;
 
   localparam int unsigned Bands = 2;
   localparam int unsigned RingSamples = 1 << 17;  // samples of band 0 the script can publish
-  localparam longint unsigned WatchdogCycles = 6_000_000;
+  localparam int TbHalfPeriod = 1;
+  localparam longint TbWatchdogCycles = 6_000_000;
+  localparam int unsigned HostSeed = 3;
+  localparam int unsigned RingSeed = 7;
+  localparam int unsigned CodeSeed = 11;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  always #1 clk = !clk;
+  `include "dv/common/nen_tb_base.svh"
 
   // ==========================================================================
   // DUT AND MODELS
   // ==========================================================================
-  axil_req_t host_req;
-  axil_rsp_t axil_rsp;
-  logic irq;
-  ring_rd_req_t [Bands-1:0] ring_req;
-  ring_rd_rsp_t [Bands-1:0] ring_rsp;
-  logic [Bands-1:0] hold_valid;
-  block_num_t [Bands-1:0] hold_block;
-  logic [Bands-1:0] published_valid = '0;
-  block_num_t [Bands-1:0] published_block = '0;
-  logic [Bands-1:0] band_reset = '0;
-  logic code_req_valid;
-  logic code_req_ready;
-  code_ram_req_t code_req;
-  code_ram_rsp_t code_rsp;
-  logic rec_valid;
-  logic rec_ready = 1'b0;
-  record_t rec;
+  `include "dv/common/nen_acq_bench.svh"
 
-  nen_axil_host #(
-      .SEED(3)
-  ) u_host (
-      .clk_i (clk),
-      .rst_ni(rst_ni),
-      .req_o (host_req),
-      .rsp_i (axil_rsp)
-  );
-
-  for (genvar b = 0; b < Bands; b++) begin : g_ring
-    nen_ring_port_model #(
-        .SEED(7 + b)
-    ) u_ring (
-        .clk_i (clk),
-        .rst_ni(rst_ni),
-        .req_i (ring_req[b]),
-        .rsp_o (ring_rsp[b])
-    );
-  end
-
-  nen_code_ram_model #(
-      .SEED(11)
-  ) u_code_ram (
-      .clk_i      (clk),
-      .rst_ni     (rst_ni),
-      .req_valid_i(code_req_valid),
-      .req_ready_o(code_req_ready),
-      .req_i      (code_req),
-      .rsp_o      (code_rsp)
-  );
-
-  nen_acq #(
-      .CFG(NEN_CFG_DEFAULT)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_ni),
-      .axil_req_i       (host_req),
-      .axil_rsp_o       (axil_rsp),
-      .irq_o            (irq),
-      .ring_req_o       (ring_req),
-      .ring_rsp_i       (ring_rsp),
-      .hold_valid_o     (hold_valid),
-      .hold_block_o     (hold_block),
-      .published_valid_i(published_valid),
-      .published_block_i(published_block),
-      .band_reset_i     (band_reset),
-      .code_req_valid_o (code_req_valid),
-      .code_req_ready_i (code_req_ready),
-      .code_req_o       (code_req),
-      .code_rsp_i       (code_rsp),
-      .rec_valid_o      (rec_valid),
-      .rec_ready_i      (rec_ready),
-      .rec_o            (rec)
-  );
-
-  longint unsigned cycles = 0;
   int unsigned record_count = 0;
   int out_file;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   // RECORD SINK
   // Ready is random, and every record taken is written with the cycle of its handover.
   always @(negedge clk) rec_ready = ($urandom % 100) < 70;
 
   always @(posedge clk) begin
-    if (rst_ni && rec_valid && rec_ready) begin
-      $fwrite(out_file, "%0d %032h %032h %032h %032h\n", cycles, rec[0], rec[1], rec[2], rec[3]);
+    if (rst_n && rec_valid && rec_ready) begin
+      $fwrite(out_file, "%0d %032h %032h %032h %032h\n", cycle, rec[0], rec[1], rec[2], rec[3]);
       record_count++;
     end
   end
 
   // The hold must name the block being read while a stream is open.
   always @(posedge clk) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       for (int b = 0; b < Bands; b++) begin
         if (ring_req[b].pop && !hold_valid[b]) $fatal(1, "band %0d read without a hold", b);
         if (ring_req[b].pop && hold_block[b] != ring_rsp[b].addr.block &&
@@ -180,8 +105,9 @@ module tb_acq_search;
     if (script == 0 || out_file == 0) $fatal(1, "cannot open the script or the output");
 
     $urandom(17);
+    rst_n = 1'b0;
     tick(3);
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     tick(2);
 
     while ($fscanf(
@@ -198,7 +124,7 @@ module tb_acq_search;
         "code": begin
           logic [63:0] word;
           code = $fscanf(script, "%h %h", addr, word);
-          u_code_ram.load(addr, word);
+          u_code.load(addr, word);
         end
         "publish": begin
           code = $fscanf(script, "%d %d %d %d", band, first, last, gap);
@@ -232,7 +158,7 @@ module tb_acq_search;
     end
     tick(100);
     $fclose(out_file);
-    $display("acq_search: %0d records in %0d cycles", record_count, cycles);
+    $display("acq_search: %0d records in %0d cycles", record_count, cycle);
     $display("SIMULATION DONE");
     $finish;
   end

@@ -39,122 +39,22 @@ module tb_acq_unit;
   // ==========================================================================
   // CLOCK, RESET AND DUT
   // ==========================================================================
+  localparam realtime TbHalfPeriod = 1302.083ps;
+  localparam longint TbWatchdogCycles = 40_000_000;
+  localparam int unsigned HostSeed = 7;
+  localparam int unsigned RingSeed = 11;
+  localparam int unsigned CodeSeed = 13;
 
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
-  longint cycle;
-  longint watchdog_limit = 40_000_000;
-
-  always #(1302.083ps) clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  axil_req_t                   axil_req;
-  axil_rsp_t                   axil_rsp;
-  logic                        irq;
-  ring_rd_req_t  [Bands-1:0]   ring_req;
-  ring_rd_rsp_t  [Bands-1:0]   ring_rsp;
-  logic          [Bands-1:0]   hold_valid;
-  block_num_t    [Bands-1:0]   hold_block;
-  logic          [Bands-1:0]   published_valid;
-  block_num_t    [Bands-1:0]   published_block;
-  logic          [Bands-1:0]   band_reset;
-  logic                        code_req_valid;
-  logic                        code_req_ready;
-  code_ram_req_t               code_req;
-  code_ram_rsp_t               code_rsp;
-  logic                        rec_valid;
-  logic                        rec_ready;
-  record_t                     rec;
-
-  nen_acq #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .axil_req_i       (axil_req),
-      .axil_rsp_o       (axil_rsp),
-      .irq_o            (irq),
-      .ring_req_o       (ring_req),
-      .ring_rsp_i       (ring_rsp),
-      .hold_valid_o     (hold_valid),
-      .hold_block_o     (hold_block),
-      .published_valid_i(published_valid),
-      .published_block_i(published_block),
-      .band_reset_i     (band_reset),
-      .code_req_valid_o (code_req_valid),
-      .code_req_ready_i (code_req_ready),
-      .code_req_o       (code_req),
-      .code_rsp_i       (code_rsp),
-      .rec_valid_o      (rec_valid),
-      .rec_ready_i      (rec_ready),
-      .rec_o            (rec)
-  );
-
-  nen_axil_host #(
-      .SEED(7)
-  ) u_host (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_o (axil_req),
-      .rsp_i (axil_rsp)
-  );
-
-  nen_ring_port_model #(
-      .SEED(11)
-  ) u_ring0 (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_i (ring_req[0]),
-      .rsp_o (ring_rsp[0])
-  );
-
-  nen_ring_port_model #(
-      .SEED(12)
-  ) u_ring1 (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_i (ring_req[1]),
-      .rsp_o (ring_rsp[1])
-  );
-
-  nen_code_ram_model #(
-      .SEED(13)
-  ) u_code (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(code_req_valid),
-      .req_ready_o(code_req_ready),
-      .req_i      (code_req),
-      .rsp_o      (code_rsp)
-  );
+  `include "dv/common/nen_tb_base.svh"
+  `include "dv/common/nen_acq_bench.svh"
 
   // ==========================================================================
   // CHECKS
   // ==========================================================================
 
-  int unsigned checks;
-  int unsigned failures;
-  bit          keep_going = $test$plusargs("keep_going");
-  int unsigned rand_state = 32'h2545_f491;
+  localparam int unsigned TbRandomSeed = 32'h2545_f491;
 
-  function automatic int unsigned next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
-    return rand_state;
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (ok) return;
-    failures++;
-    if (keep_going) $display("FAIL [cycle %0d] %s", cycle, what);
-    else $fatal(1, "[cycle %0d] %s", cycle, what);
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle > watchdog_limit) $fatal(1, "watchdog: %0d cycles", cycle);
-  end
+  `include "dv/common/nen_tb_check.svh"
 
   // first cycle after a reset with a register request up
   longint released_at = -1;
@@ -212,15 +112,15 @@ module tb_acq_unit;
   endfunction
 
   function automatic void ring_write(int b, longint index, logic [7:0] value);
-    if (b == 0) u_ring0.write_sample(index, value);
-    else u_ring1.write_sample(index, value);
+    if (b == 0) g_ring[0].u_ring.write_sample(index, value);
+    else g_ring[1].u_ring.write_sample(index, value);
     nen_acq_dpi_ring_write(b, index, int'(value));
   endfunction
 
   function automatic void ring_forget(int b, longint block);
     for (longint k = block * 512; k < block * 512 + 512; k++) begin
-      if (b == 0) u_ring0.sample.delete(k);
-      else u_ring1.sample.delete(k);
+      if (b == 0) g_ring[0].u_ring.sample.delete(k);
+      else g_ring[1].u_ring.sample.delete(k);
     end
   endfunction
 
@@ -238,11 +138,11 @@ module tb_acq_unit;
       marked_overruns[b]++;
     end
     if (b == 0) begin
-      u_ring0.set_flags(block, flags);
-      u_ring0.publish(block);
+      g_ring[0].u_ring.set_flags(block, flags);
+      g_ring[0].u_ring.publish(block);
     end else begin
-      u_ring1.set_flags(block, flags);
-      u_ring1.publish(block);
+      g_ring[1].u_ring.set_flags(block, flags);
+      g_ring[1].u_ring.publish(block);
     end
     nen_acq_dpi_ring_flags(b, block, int'(flags.gap), 0, int'(flags.overrun), int'(flags.blanked), band_gen[b]);
     if (block - longint'(KeepBlocks) >= first_block[b]) ring_forget(b, block - longint'(KeepBlocks));
@@ -275,8 +175,8 @@ module tb_acq_unit;
     publishing[b] = 1'b0;
     @(negedge clk);
     band_reset[b] = 1'b0;
-    if (b == 0) u_ring0.flush();
-    else u_ring1.flush();
+    if (b == 0) g_ring[0].u_ring.flush();
+    else g_ring[1].u_ring.flush();
     flush_request[b] = 1'b1;
     next_block[b]  = 0;
     first_block[b] = 0;
@@ -295,8 +195,8 @@ module tb_acq_unit;
       for (longint k = 0; k < start * 512; k++) void'(nen_gen_dpi_next(generator[b]));
     end
     if (next_block[b] != start) begin
-      if (b == 0) u_ring0.flush();
-      else u_ring1.flush();
+      if (b == 0) g_ring[0].u_ring.flush();
+      else g_ring[1].u_ring.flush();
       flush_request[b] = 1'b1;
       @(posedge clk);
     end
@@ -637,13 +537,7 @@ module tb_acq_unit;
   // ==========================================================================
 
   initial begin
-    published_valid = '0;
-    published_block = '0;
-  end
-
-  initial begin
     int trials;
-    band_reset = '0;
     for (int b = 0; b < Bands; b++) begin
       generator[b] = null;
       source[b] = SourceZero;
@@ -655,12 +549,10 @@ module tb_acq_unit;
       next_block[b] = 0;
       first_block[b] = 0;
     end
-    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
     nen_acq_dpi_ring_clear();
     nen_acq_dpi_reset();
-    repeat (5) @(posedge clk);
-    #(100ps);
-    rst_n = 1'b1;
+    tb_reset(0, 5, 100);
     repeat (3) @(posedge clk);
 
     if ($value$plusargs("trials=%d", trials)) begin
