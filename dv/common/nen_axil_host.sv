@@ -44,6 +44,13 @@ module nen_axil_host #(
     else $display("axil_host: mismatch (expected by the test): %s", what);
   endfunction
 
+  function automatic void check_resp(string kind, logic [AxilAddrWidth-1:0] addr, axi_resp_e resp,
+                                     axi_resp_e expect_resp);
+    checks++;
+    if (resp != expect_resp)
+      mismatch($sformatf("%s %h: response %s, expected %s", kind, addr, resp.name(), expect_resp.name()));
+  endfunction
+
   initial begin
     rand_state = SEED * 32'h6c078965 + 32'h3;
     if (rand_state == 0) rand_state = 1;
@@ -104,9 +111,7 @@ module nen_axil_host #(
       @(negedge clk_i);
     end
     writes++;
-    checks++;
-    if (rsp_i.b_resp != expect_resp)
-      mismatch($sformatf("write %h: response %s, expected %s", addr, rsp_i.b_resp.name(), expect_resp.name()));
+    check_resp("write", addr, rsp_i.b_resp, expect_resp);
     @(negedge clk_i);
     req_o.b_ready = 1'b0;
     busy = 1'b0;
@@ -158,9 +163,7 @@ module nen_axil_host #(
     end
     data = rsp_i.r_data;
     reads++;
-    checks++;
-    if (rsp_i.r_resp != expect_resp)
-      mismatch($sformatf("read %h: response %s, expected %s", addr, rsp_i.r_resp.name(), expect_resp.name()));
+    check_resp("read", addr, rsp_i.r_resp, expect_resp);
     @(negedge clk_i);
     req_o.r_ready = 1'b0;
     busy = 1'b0;
