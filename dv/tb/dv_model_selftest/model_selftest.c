@@ -87,8 +87,9 @@ static int clip4(double v) {
   return (int)r;
 }
 
-static void base_cfg(nen_chan_cfg_t *cfg, int length) {
+static void base_cfg(nen_chan_cfg_t *cfg, int length, uint64_t start) {
   memset(cfg, 0, sizeof(*cfg));
+  cfg->start_block = start / NEN_BLOCK_SAMPLES;
   cfg->code.source = NEN_CODE_MEMORY;
   cfg->code.length = (uint16_t)length;
   cfg->mode = NEN_MODE_VECTOR;
@@ -100,6 +101,19 @@ static void base_cfg(nen_chan_cfg_t *cfg, int length) {
   cfg->tap_offset[NEN_TAP_LATE] = -32;
   cfg->tap_offset[NEN_TAP_VERY_LATE] = -64;
   cfg->tap_offset[NEN_TAP_NOISE] = 256;
+}
+
+/* ring samples from start to end, then a memory code, drawn from rng in this order */
+static nen_ring_t *random_ring(nen_rng_t *rng, uint64_t start, uint64_t end) {
+  nen_ring_t *ring = nen_ring_new();
+  for (uint64_t n = start; n < end; n++) nen_ring_write(ring, n, (uint8_t)nen_rng_next(rng));
+  return ring;
+}
+
+static uint8_t *random_code(nen_rng_t *rng, uint32_t length) {
+  uint8_t *code = (uint8_t *)malloc(length);
+  for (uint32_t j = 0; j < length; j++) code[j] = (uint8_t)(nen_rng_next(rng) & 1);
+  return code;
 }
 
 /* exact carrier and code state after n steps from the start, by closed form */
@@ -193,8 +207,7 @@ static void test_cw(const case_t *c) {
   }
 
   nen_chan_cfg_t cfg;
-  base_cfg(&cfg, 1023);
-  cfg.start_block = start / NEN_BLOCK_SAMPLES;
+  base_cfg(&cfg, 1023, start);
   cfg.carr_step = (int32_t)llround(freq / FS * 4294967296.0);
   cfg.carr_phase = (uint32_t)(int64_t)llround(fmod(phase + 10.0, 1.0) * 4294967296.0);
   uint8_t zeros[1023] = {0};
@@ -267,8 +280,7 @@ static void test_ca(const case_t *c) {
     double offset = step * 0.25;
     double rep = chip0 + offset;
     nen_chan_cfg_t cfg;
-    base_cfg(&cfg, 1023);
-    cfg.start_block = start / NEN_BLOCK_SAMPLES;
+    base_cfg(&cfg, 1023, start);
     cfg.code_step = (uint64_t)llround(rate * 281474976710656.0);
     double whole = floor(rep);
     cfg.code_chip = (uint16_t)fmod(whole + 1023.0, 1023.0);
@@ -325,14 +337,11 @@ static void test_continuity(const case_t *c) {
   nen_rng_seed(&rng, (uint64_t)get_int(c, "seed", 1));
 
   uint64_t start = 1000 * NEN_BLOCK_SAMPLES, end = start + (uint64_t)blocks * NEN_BLOCK_SAMPLES;
-  nen_ring_t *ring = nen_ring_new();
-  for (uint64_t n = start; n < end; n++) nen_ring_write(ring, n, (uint8_t)nen_rng_next(&rng));
-  uint8_t *code = (uint8_t *)malloc(length);
-  for (uint32_t j = 0; j < length; j++) code[j] = (uint8_t)(nen_rng_next(&rng) & 1);
+  nen_ring_t *ring = random_ring(&rng, start, end);
+  uint8_t *code = random_code(&rng, length);
 
   nen_chan_cfg_t cfg;
-  base_cfg(&cfg, (int)length);
-  cfg.start_block = start / NEN_BLOCK_SAMPLES;
+  base_cfg(&cfg, (int)length, start);
   cfg.carr_step = sc;
   cfg.carr_phase = p0;
   cfg.code_step = sk;
@@ -387,17 +396,14 @@ static void test_dumps(const case_t *c) {
   nen_rng_seed(&rng, (uint64_t)get_int(c, "seed", 5));
 
   uint64_t start = 64 * NEN_BLOCK_SAMPLES, end = start + (uint64_t)blocks * NEN_BLOCK_SAMPLES;
-  nen_ring_t *ring = nen_ring_new();
-  for (uint64_t n = start; n < end; n++) nen_ring_write(ring, n, (uint8_t)nen_rng_next(&rng));
+  nen_ring_t *ring = random_ring(&rng, start, end);
+  uint8_t *code = random_code(&rng, length);
   nen_block_flags_t bad = {1, 0, 0, 0, 3};
   uint64_t bad_block = start / NEN_BLOCK_SAMPLES + 37;
   nen_ring_set_flags(ring, bad_block, &bad);
-  uint8_t *code = (uint8_t *)malloc(length);
-  for (uint32_t j = 0; j < length; j++) code[j] = (uint8_t)(nen_rng_next(&rng) & 1);
 
   nen_chan_cfg_t cfg;
-  base_cfg(&cfg, (int)length);
-  cfg.start_block = start / NEN_BLOCK_SAMPLES;
+  base_cfg(&cfg, (int)length, start);
   cfg.code_step = sk;
   cfg.code_frac = f0;
   cfg.code_chip = (uint16_t)k0;
@@ -486,8 +492,7 @@ static void test_command(const case_t *c) {
   uint8_t *table = (uint8_t *)calloc(length, 1);
 
   nen_chan_cfg_t cfg;
-  base_cfg(&cfg, (int)length);
-  cfg.start_block = start / NEN_BLOCK_SAMPLES;
+  base_cfg(&cfg, (int)length, start);
   cfg.carr_step = sc0;
   cfg.code_step = sk0;
   cfg.code_chip = (uint16_t)k0;
@@ -558,8 +563,7 @@ static void test_window(const case_t *c) {
   for (uint64_t n = start; n < start + 4 * NEN_BLOCK_SAMPLES; n++) nen_ring_write(ring, n, 0x23);
   uint8_t table[1023] = {0};
   nen_chan_cfg_t cfg;
-  base_cfg(&cfg, 1023);
-  cfg.start_block = start / NEN_BLOCK_SAMPLES;
+  base_cfg(&cfg, 1023, start);
   cfg.code_chip = 500;
   cfg.code_step = 0;
   nen_chan_t *ch = nen_chan_new(5);
@@ -608,7 +612,7 @@ static void test_fullscale(const case_t *c) {
   nen_ring_t *ring = nen_ring_new();
   uint8_t *code = (uint8_t *)calloc(1023, 1);
   nen_chan_cfg_t cfg;
-  base_cfg(&cfg, 1023);
+  base_cfg(&cfg, 1023, start);
   cfg.carr_phase = 8u << 26;  /* COS = SIN = 5, so (-8, -8) wipes to -80 */
   nen_chan_t *ch = nen_chan_new(4);
   check(nen_chan_start_table(ch, &cfg, code, NULL) == 0, "start");
