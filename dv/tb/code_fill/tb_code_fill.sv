@@ -37,7 +37,7 @@ module tb_code_fill;
   int unsigned checks = 0;
 
   `include "dv/common/nen_tb_base.svh"
-  `include "dv/common/nen_code_ram_check.svh"
+  `include "dv/common/nen_code_ram_bench.svh"
 
   // DUT
   logic           [Lanes-1:0] fill_valid;
@@ -46,10 +46,6 @@ module tb_code_fill;
   logic           [Lanes-1:0] done_valid;
   logic           [Lanes-1:0] done_ready;
   code_fill_rsp_t             done_rsp   [Lanes];
-  logic           [Ports-1:0] ram_valid;
-  logic           [Ports-1:0] ram_ready;
-  code_ram_req_t  [Ports-1:0] ram_req;
-  code_ram_rsp_t  [Ports-1:0] ram_rsp;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     nen_code #(
@@ -69,17 +65,6 @@ module tb_code_fill;
         .ram_rsp_i      (ram_rsp[l])
     );
   end
-
-  nen_code_ram #(
-      .CFG(CFG)
-  ) u_ram (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(ram_valid),
-      .req_ready_o(ram_ready),
-      .req_i      (ram_req),
-      .rsp_o      (ram_rsp)
-  );
 
   // REFERENCE AND JOBS
   code_ref model = new();

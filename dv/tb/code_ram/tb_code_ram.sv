@@ -16,23 +16,7 @@ module tb_code_ram;
   int unsigned checks = 0;
 
   `include "dv/common/nen_tb_base.svh"
-  `include "dv/common/nen_code_ram_check.svh"
-
-  logic          [Ports-1:0] req_valid;
-  logic          [Ports-1:0] req_ready;
-  code_ram_req_t [Ports-1:0] req;
-  code_ram_rsp_t [Ports-1:0] rsp;
-
-  nen_code_ram #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(req_valid),
-      .req_ready_o(req_ready),
-      .req_i      (req),
-      .rsp_o      (rsp)
-  );
+  `include "dv/common/nen_code_ram_bench.svh"
 
   // PORT DRIVERS
   // Mode 0 idle, 1 random reads at pct, 2 reads on every cycle, 3 host load of the whole RAM.
@@ -53,13 +37,13 @@ module tb_code_ram;
   for (genvar p = 0; p < Ports; p++) begin : g_port
     always @(posedge clk) begin
       if (!rst_n) begin
-        req_valid[p] <= request_in_reset;
-        req[p] <= '0;
-        req[p].addr <= CodeRamAddrWidth'($urandom);
+        ram_valid[p] <= request_in_reset;
+        ram_req[p] <= '0;
+        ram_req[p].addr <= CodeRamAddrWidth'($urandom);
         expect_read[p].delete();
         waited[p] = 0;
       end else begin
-        if (req_valid[p] && req_ready[p]) begin
+        if (ram_valid[p] && ram_ready[p]) begin
           if (full_load && last_grant[p] != 0 && cycle - last_grant[p] != Ports) begin
             $fatal(1, "port %0d: granted %0d cycles after its previous grant under full load", p,
                    cycle - last_grant[p]);
@@ -67,21 +51,22 @@ module tb_code_ram;
           last_grant[p] = cycle;
           grants[p]++;
           waited[p] = 0;
-          if (req[p].write) begin
-            model[req[p].addr]   = req[p].wdata;
-            written[req[p].addr] = 1;
+          if (ram_req[p].write) begin
+            model[ram_req[p].addr]   = ram_req[p].wdata;
+            written[ram_req[p].addr] = 1;
           end else begin
-            expect_read[p].push_back(code_read_at_grant(model[req[p].addr], written[req[p].addr]));
+            expect_read[p].push_back(code_read_at_grant(
+                                     model[ram_req[p].addr], written[ram_req[p].addr]));
           end
-        end else if (req_valid[p] && !first_cycle) begin
+        end else if (ram_valid[p] && !first_cycle) begin
           waited[p]++;
           if (waited[p] > max_waited[p]) max_waited[p] = waited[p];
           if (waited[p] >= Ports) $fatal(1, "port %0d waited %0d cycles", p, waited[p]);
         end
 
-        code_read_check(p, expect_read[p], rsp[p]);
+        code_read_check(p, expect_read[p], ram_rsp[p]);
 
-        if (!req_valid[p] || req_ready[p]) begin
+        if (!ram_valid[p] || ram_ready[p]) begin
           automatic code_ram_req_t next = '0;
           automatic bit go = 0;
           case (mode[p])
@@ -106,8 +91,8 @@ module tb_code_ram;
             end
             default: go = 0;
           endcase
-          req_valid[p] <= go;
-          req[p] <= next;
+          ram_valid[p] <= go;
+          ram_req[p]   <= next;
         end
       end
     end
@@ -116,11 +101,11 @@ module tb_code_ram;
   // Every cycle under full load must carry a grant.
   always @(posedge clk) begin
     if (rst_n && full_load) begin
-      if (req_ready == '0) full_load_idle++;
-      if (!$onehot0(req_ready)) $fatal(1, "more than one grant in a cycle");
+      if (ram_ready == '0) full_load_idle++;
+      if (!$onehot0(ram_ready)) $fatal(1, "more than one grant in a cycle");
       checks++;
     end
-    if ((!rst_n || first_cycle) && cycle > 1 && req_ready != '0)
+    if ((!rst_n || first_cycle) && cycle > 1 && ram_ready != '0)
       $fatal(1, "grant in reset or just after it");
   end
 
@@ -134,7 +119,7 @@ module tb_code_ram;
   for (genvar p = 0; p < Ports; p++) begin : g_fair
     Served :
     assert property (@(posedge clk) disable iff (!rst_n || first_cycle)
-        req_valid[p] |-> ##[0:Ports-1] req_ready[p]);
+        ram_valid[p] |-> ##[0:Ports-1] ram_ready[p]);
   end
 
   task automatic wait_cycles(int n);
@@ -153,7 +138,7 @@ module tb_code_ram;
     do begin
       @(posedge clk);
       busy = 0;
-      for (int p = 0; p < Ports; p++) if (req_valid[p] || expect_read[p].size() != 0) busy = 1;
+      for (int p = 0; p < Ports; p++) if (ram_valid[p] || expect_read[p].size() != 0) busy = 1;
     end while (busy);
   endtask
 

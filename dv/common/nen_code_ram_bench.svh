@@ -1,5 +1,22 @@
-// Read check of a code RAM port, included in a testbench module after nen_tb_base.svh. The module
-// declares the counter checks first.
+// Shared code RAM with every port, and the read check of one port, included in a testbench module
+// after nen_tb_base.svh. The module sets CFG and Ports and declares the counter checks first.
+
+  // CODE RAM
+  logic          [Ports-1:0] ram_valid;
+  logic          [Ports-1:0] ram_ready;
+  code_ram_req_t [Ports-1:0] ram_req;
+  code_ram_rsp_t [Ports-1:0] ram_rsp;
+
+  nen_code_ram #(
+      .CFG(CFG)
+  ) u_ram (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(ram_valid),
+      .req_ready_o(ram_ready),
+      .req_i      (ram_req),
+      .rsp_o      (ram_rsp)
+  );
 
   // CODE RAM READ CHECK
   typedef struct packed {
