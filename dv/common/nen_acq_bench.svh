@@ -1,5 +1,6 @@
-// DUT, register host, ring ports and code RAM of an acquisition testbench, included in its module
-// after nen_tb_base.svh. The module sets Bands, HostSeed, RingSeed and CodeSeed first.
+// DUT and register host of an acquisition testbench, included in its module after nen_tb_base.svh.
+// The module sets Bands and HostSeed first, and drives the ring, code RAM and record ports, for
+// example from nen_acq_models.svh.
 
   axil_req_t                 axil_req;
   axil_rsp_t                 axil_rsp;
@@ -50,26 +51,4 @@
       .rst_ni(rst_n),
       .req_o (axil_req),
       .rsp_i (axil_rsp)
-  );
-
-  for (genvar b = 0; b < Bands; b++) begin : g_ring
-    nen_ring_port_model #(
-        .SEED(RingSeed + b)
-    ) u_ring (
-        .clk_i (clk),
-        .rst_ni(rst_n),
-        .req_i (ring_req[b]),
-        .rsp_o (ring_rsp[b])
-    );
-  end
-
-  nen_code_ram_model #(
-      .SEED(CodeSeed)
-  ) u_code (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(code_req_valid),
-      .req_ready_o(code_req_ready),
-      .req_i      (code_req),
-      .rsp_o      (code_rsp)
   );

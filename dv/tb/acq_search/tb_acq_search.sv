@@ -18,6 +18,7 @@ module tb_acq_search;
   // DUT AND MODELS
   // ==========================================================================
   `include "dv/common/nen_acq_bench.svh"
+  `include "dv/common/nen_acq_models.svh"
 
   int unsigned record_count = 0;
   int out_file;

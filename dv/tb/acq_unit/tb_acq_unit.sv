@@ -47,6 +47,7 @@ module tb_acq_unit;
 
   `include "dv/common/nen_tb_base.svh"
   `include "dv/common/nen_acq_bench.svh"
+  `include "dv/common/nen_acq_models.svh"
 
   // ==========================================================================
   // CHECKS
