@@ -25,26 +25,28 @@
     logic        known;  // the word was written since time zero
   } code_read_t;
 
+  code_read_t code_reads[Ports][$];  // granted and not yet answered
+
   // Expected data is taken at the grant, because accesses reach the RAM in grant order.
-  function automatic code_read_t code_read_at_grant(logic [63:0] data, bit known = 1'b1);
+  function automatic void code_read_granted(int port, logic [63:0] data, bit known = 1'b1);
     code_read_t read;
     read.due   = longint'(cycle) + longint'(CodeRamReadLatency);
     read.data  = data;
     read.known = known;
-    return read;
+    code_reads[port].push_back(read);
   endfunction
 
-  function automatic void code_read_check(int port, inout code_read_t expected[$], input code_ram_rsp_t rsp);
-    if (rsp.valid) begin
+  function automatic void code_read_check(int port);
+    if (ram_rsp[port].valid) begin
       code_read_t read;
-      if (expected.size() == 0) $fatal(1, "port %0d: read data without a read", port);
-      read = expected.pop_front();
+      if (code_reads[port].size() == 0) $fatal(1, "port %0d: read data without a read", port);
+      read = code_reads[port].pop_front();
       if (read.due != longint'(cycle))
         $fatal(1, "port %0d: read data at cycle %0d, due %0d", port, cycle, read.due);
-      if (read.known && rsp.rdata !== read.data)
-        $fatal(1, "port %0d: read %h, expected %h", port, rsp.rdata, read.data);
+      if (read.known && ram_rsp[port].rdata !== read.data)
+        $fatal(1, "port %0d: read %h, expected %h", port, ram_rsp[port].rdata, read.data);
       checks++;
     end
-    if (expected.size() != 0 && expected[0].due < longint'(cycle))
+    if (code_reads[port].size() != 0 && code_reads[port][0].due < longint'(cycle))
       $fatal(1, "port %0d: read data missing", port);
   endfunction

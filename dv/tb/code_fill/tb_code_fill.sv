@@ -311,7 +311,6 @@ module tb_code_fill;
   // RAM PORTS OF THE TESTBENCH
   // The acquisition port reads, the host port writes and reads.
   localparam int TbPorts = 2;
-  code_read_t expect_read[TbPorts][$];
   int port_pct[TbPorts];
   int port_mode[TbPorts];  // 0 idle, 1 reads, 2 host load, 3 reads and scratch writes
   word_t load_data[$];
@@ -326,18 +325,18 @@ module tb_code_fill;
         ram_valid[Port] <= request_in_reset;
         ram_req[Port] <= '0;
         ram_req[Port].addr <= CodeRamAddrWidth'($urandom);
-        expect_read[p].delete();
+        code_reads[Port].delete();
       end else begin
         if (ram_valid[Port] && ram_ready[Port]) begin
           port_served[p]++;
           if (ram_req[Port].write) begin
             model.ram[ram_req[Port].addr] = ram_req[Port].wdata;
           end else begin
-            expect_read[p].push_back(code_read_at_grant(model.ram[ram_req[Port].addr]));
+            code_read_granted(Port, model.ram[ram_req[Port].addr]);
           end
         end
 
-        code_read_check(Port, expect_read[p], ram_rsp[Port]);
+        code_read_check(Port);
 
         if (!ram_valid[Port] || ram_ready[Port]) begin
           automatic code_ram_req_t req = '0;

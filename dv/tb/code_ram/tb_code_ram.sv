@@ -22,7 +22,6 @@ module tb_code_ram;
   // Mode 0 idle, 1 random reads at pct, 2 reads on every cycle, 3 host load of the whole RAM.
   logic [63:0] model[Words];
   bit written[Words];
-  code_read_t expect_read[Ports][$];
   int mode[Ports];
   int pct[Ports];
   int grants[Ports];
@@ -40,7 +39,7 @@ module tb_code_ram;
         ram_valid[p] <= request_in_reset;
         ram_req[p] <= '0;
         ram_req[p].addr <= CodeRamAddrWidth'($urandom);
-        expect_read[p].delete();
+        code_reads[p].delete();
         waited[p] = 0;
       end else begin
         if (ram_valid[p] && ram_ready[p]) begin
@@ -55,8 +54,7 @@ module tb_code_ram;
             model[ram_req[p].addr]   = ram_req[p].wdata;
             written[ram_req[p].addr] = 1;
           end else begin
-            expect_read[p].push_back(code_read_at_grant(
-                                     model[ram_req[p].addr], written[ram_req[p].addr]));
+            code_read_granted(p, model[ram_req[p].addr], written[ram_req[p].addr]);
           end
         end else if (ram_valid[p] && !first_cycle) begin
           waited[p]++;
@@ -64,7 +62,7 @@ module tb_code_ram;
           if (waited[p] >= Ports) $fatal(1, "port %0d waited %0d cycles", p, waited[p]);
         end
 
-        code_read_check(p, expect_read[p], ram_rsp[p]);
+        code_read_check(p);
 
         if (!ram_valid[p] || ram_ready[p]) begin
           automatic code_ram_req_t next = '0;
@@ -138,7 +136,7 @@ module tb_code_ram;
     do begin
       @(posedge clk);
       busy = 0;
-      for (int p = 0; p < Ports; p++) if (ram_valid[p] || expect_read[p].size() != 0) busy = 1;
+      for (int p = 0; p < Ports; p++) if (ram_valid[p] || code_reads[p].size() != 0) busy = 1;
     end while (busy);
   endtask
 
