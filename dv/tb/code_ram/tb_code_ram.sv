@@ -10,49 +10,18 @@ module tb_code_ram;
   localparam int PortHost = Lanes + 1;
   localparam int Words = 4096;
   localparam int FullLoadCycles = 20000;
-  localparam longint WatchdogCycles = 400_000;
+  localparam int TbHalfPeriod = 1302;
+  localparam longint TbWatchdogCycles = 400_000;
 
-  typedef logic [63:0] word_t;
-
-  typedef struct packed {
-    longint due;
-    word_t  data;
-    logic   known;  // the word was written since time zero
-  } read_t;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
   int unsigned checks = 0;
 
-  always #1302 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
-  end
-
-  logic          [Ports-1:0] req_valid;
-  logic          [Ports-1:0] req_ready;
-  code_ram_req_t [Ports-1:0] req;
-  code_ram_rsp_t [Ports-1:0] rsp;
-
-  nen_code_ram #(
-      .CFG(CFG)
-  ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(req_valid),
-      .req_ready_o(req_ready),
-      .req_i      (req),
-      .rsp_o      (rsp)
-  );
+  `include "dv/common/nen_tb_base.svh"
+  `include "dv/common/nen_code_ram_bench.svh"
 
   // PORT DRIVERS
   // Mode 0 idle, 1 random reads at pct, 2 reads on every cycle, 3 host load of the whole RAM.
-  word_t model[Words];
+  logic [63:0] model[Words];
   bit written[Words];
-  read_t expect_read[Ports][$];
   int mode[Ports];
   int pct[Ports];
   int grants[Ports];
@@ -67,13 +36,13 @@ module tb_code_ram;
   for (genvar p = 0; p < Ports; p++) begin : g_port
     always @(posedge clk) begin
       if (!rst_n) begin
-        req_valid[p] <= request_in_reset;
-        req[p] <= '0;
-        req[p].addr <= CodeRamAddrWidth'($urandom);
-        expect_read[p].delete();
+        ram_valid[p] <= request_in_reset;
+        ram_req[p] <= '0;
+        ram_req[p].addr <= CodeRamAddrWidth'($urandom);
+        code_reads[p].delete();
         waited[p] = 0;
       end else begin
-        if (req_valid[p] && req_ready[p]) begin
+        if (ram_valid[p] && ram_ready[p]) begin
           if (full_load && last_grant[p] != 0 && cycle - last_grant[p] != Ports) begin
             $fatal(1, "port %0d: granted %0d cycles after its previous grant under full load", p,
                    cycle - last_grant[p]);
@@ -81,36 +50,21 @@ module tb_code_ram;
           last_grant[p] = cycle;
           grants[p]++;
           waited[p] = 0;
-          if (req[p].write) begin
-            model[req[p].addr]   = req[p].wdata;
-            written[req[p].addr] = 1;
+          if (ram_req[p].write) begin
+            model[ram_req[p].addr]   = ram_req[p].wdata;
+            written[ram_req[p].addr] = 1;
           end else begin
-            read_t r;
-            r.due   = cycle + CodeRamReadLatency;
-            r.data  = model[req[p].addr];
-            r.known = written[req[p].addr];
-            expect_read[p].push_back(r);
+            code_read_granted(p, model[ram_req[p].addr], written[ram_req[p].addr]);
           end
-        end else if (req_valid[p] && !first_cycle) begin
+        end else if (ram_valid[p] && !first_cycle) begin
           waited[p]++;
           if (waited[p] > max_waited[p]) max_waited[p] = waited[p];
           if (waited[p] >= Ports) $fatal(1, "port %0d waited %0d cycles", p, waited[p]);
         end
 
-        if (rsp[p].valid) begin
-          read_t r;
-          if (expect_read[p].size() == 0) $fatal(1, "port %0d: read data without a read", p);
-          r = expect_read[p].pop_front();
-          if (r.due != cycle)
-            $fatal(1, "port %0d: read data at cycle %0d, due %0d", p, cycle, r.due);
-          if (r.known && rsp[p].rdata !== r.data)
-            $fatal(1, "port %0d: read %h, expected %h", p, rsp[p].rdata, r.data);
-          checks++;
-        end
-        if (expect_read[p].size() != 0 && expect_read[p][0].due < cycle)
-          $fatal(1, "port %0d: data missing", p);
+        code_read_check(p);
 
-        if (!req_valid[p] || req_ready[p]) begin
+        if (!ram_valid[p] || ram_ready[p]) begin
           automatic code_ram_req_t next = '0;
           automatic bit go = 0;
           case (mode[p])
@@ -135,8 +89,8 @@ module tb_code_ram;
             end
             default: go = 0;
           endcase
-          req_valid[p] <= go;
-          req[p] <= next;
+          ram_valid[p] <= go;
+          ram_req[p]   <= next;
         end
       end
     end
@@ -145,11 +99,11 @@ module tb_code_ram;
   // Every cycle under full load must carry a grant.
   always @(posedge clk) begin
     if (rst_n && full_load) begin
-      if (req_ready == '0) full_load_idle++;
-      if (!$onehot0(req_ready)) $fatal(1, "more than one grant in a cycle");
+      if (ram_ready == '0) full_load_idle++;
+      if (!$onehot0(ram_ready)) $fatal(1, "more than one grant in a cycle");
       checks++;
     end
-    if ((!rst_n || first_cycle) && cycle > 1 && req_ready != '0)
+    if ((!rst_n || first_cycle) && cycle > 1 && ram_ready != '0)
       $fatal(1, "grant in reset or just after it");
   end
 
@@ -163,7 +117,7 @@ module tb_code_ram;
   for (genvar p = 0; p < Ports; p++) begin : g_fair
     Served :
     assert property (@(posedge clk) disable iff (!rst_n || first_cycle)
-        req_valid[p] |-> ##[0:Ports-1] req_ready[p]);
+        ram_valid[p] |-> ##[0:Ports-1] ram_ready[p]);
   end
 
   task automatic wait_cycles(int n);
@@ -182,20 +136,18 @@ module tb_code_ram;
     do begin
       @(posedge clk);
       busy = 0;
-      for (int p = 0; p < Ports; p++) if (req_valid[p] || expect_read[p].size() != 0) busy = 1;
+      for (int p = 0; p < Ports; p++) if (ram_valid[p] || code_reads[p].size() != 0) busy = 1;
     end while (busy);
   endtask
 
   task automatic reset_pulse(int cycles);
     @(negedge clk);
-    rst_n = 1'b0;
-    wait_cycles(cycles);
-    @(negedge clk);
-    rst_n = 1'b1;
+    tb_reset(0, cycles, TbHalfPeriod);
   endtask
 
   initial begin
     int unsigned seed = 1;
+    rst_n = 1'b0;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     foreach (written[a]) written[a] = 0;
