@@ -1,15 +1,6 @@
 /* Register table of the acquisition C header, read by the testbench through DPI. */
-#include <stdint.h>
-
 #include "../../../sw/nen_acq_regs.h"
-
-typedef struct {
-  const char *name;
-  uint32_t offset;
-  uint32_t access;
-  uint32_t reset;
-  uint32_t mask;
-} reg_entry_t;
+#include "../../common/nen_reg_table.h"
 
 #define ENTRY(n) {#n, NEN_ACQ_REG_##n, NEN_ACQ_REG_##n##_ACCESS, NEN_ACQ_REG_##n##_RESET, NEN_ACQ_REG_##n##_MASK},
 
@@ -17,14 +8,10 @@ typedef struct {
 extern "C" {
 #endif
 
-static const reg_entry_t table[] = {NEN_ACQ_REGISTERS(ENTRY)};
+static const nen_reg_entry_t table[] = {NEN_ACQ_REGISTERS(ENTRY)};
 
 int acq_reg_count(void) { return (int)(sizeof table / sizeof table[0]); }
-const char *acq_reg_name(int i) { return table[i].name; }
-unsigned acq_reg_offset(int i) { return table[i].offset; }
-unsigned acq_reg_access(int i) { return table[i].access; }
-unsigned acq_reg_reset(int i) { return table[i].reset; }
-unsigned acq_reg_mask(int i) { return table[i].mask; }
+NEN_REG_TABLE_ACCESSORS(acq_reg, table)
 unsigned acq_base(void) { return NEN_ACQ_BASE; }
 unsigned acq_queue_depth(void) { return NEN_ACQ_QUEUE_DEPTH; }
 

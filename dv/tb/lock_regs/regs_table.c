@@ -3,6 +3,7 @@
 #include <stdio.h>
 
 #include "../../../sw/nen_track_regs.h"
+#include "../../common/nen_reg_table.h"
 
 typedef struct {
   char name[32];
@@ -54,11 +55,7 @@ int track_reg_count(void) {
   }
   return count;
 }
-const char *track_reg_name(int i) { return table[i].name; }
-unsigned track_reg_offset(int i) { return table[i].offset; }
-unsigned track_reg_access(int i) { return table[i].access; }
-unsigned track_reg_reset(int i) { return table[i].reset; }
-unsigned track_reg_mask(int i) { return table[i].mask; }
+NEN_REG_TABLE_ACCESSORS(track_reg, table)
 unsigned track_base(void) { return NEN_TRACK_BASE; }
 unsigned track_limit(int which) {
   switch (which) {

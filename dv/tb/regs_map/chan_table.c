@@ -1,15 +1,6 @@
 /* Register table of the channel block header, read by the testbench through DPI. */
-#include <stdint.h>
-
 #include "../../../sw/nen_regs_chan.h"
-
-typedef struct {
-  const char *name;
-  uint32_t offset;
-  uint32_t access;
-  uint32_t reset;
-  uint32_t mask;
-} chan_entry_t;
+#include "../../common/nen_reg_table.h"
 
 #define ENTRY(n) {#n, NEN_CHAN_REG_##n, NEN_CHAN_REG_##n##_ACCESS, NEN_CHAN_REG_##n##_RESET, NEN_CHAN_REG_##n##_MASK},
 #define INDEXED(n, name, ...) \
@@ -28,7 +19,7 @@ typedef struct {
 extern "C" {
 #endif
 
-static const chan_entry_t table[] = {
+static const nen_reg_entry_t table[] = {
     NEN_CHAN_REGISTERS(ENTRY)
     INDEXED(CH_TAPS, "CH_TAPS(0)", 0) INDEXED(CH_TAPS, "CH_TAPS(1)", 1) INDEXED(CH_TAPS, "CH_TAPS(2)", 2)
     INDEXED(LOOP_GAIN, "LOOP_GAIN(0)", 0) INDEXED(LOOP_GAIN, "LOOP_GAIN(1)", 1)
@@ -40,11 +31,7 @@ static const chan_entry_t table[] = {
     RAIL(0, 0) RAIL(0, 1) RAIL(1, 0) RAIL(1, 1)};
 
 int nen_chan_reg_count(void) { return (int)(sizeof table / sizeof table[0]); }
-const char *nen_chan_reg_name(int i) { return table[i].name; }
-unsigned nen_chan_reg_offset(int i) { return table[i].offset; }
-unsigned nen_chan_reg_access(int i) { return table[i].access; }
-unsigned nen_chan_reg_reset(int i) { return table[i].reset; }
-unsigned nen_chan_reg_mask(int i) { return table[i].mask; }
+NEN_REG_TABLE_ACCESSORS(nen_chan_reg, table)
 unsigned nen_chan_band_base(int b) { return NEN_CHAN_BAND(b); }
 unsigned nen_chan_code_lo(int w) { return NEN_CHAN_CODE_LO(w); }
 unsigned nen_chan_code_hi(int w) { return NEN_CHAN_CODE_HI(w); }

@@ -1,15 +1,6 @@
 /* Register table of the C header, read by the testbench through DPI. */
-#include <stdint.h>
-
 #include "../../../sw/nen_regs.h"
-
-typedef struct {
-  const char *name;
-  uint32_t offset;
-  uint32_t access;
-  uint32_t reset;
-  uint32_t mask;
-} reg_entry_t;
+#include "../../common/nen_reg_table.h"
 
 #define ENTRY(n) {#n, NEN_REG_##n, NEN_REG_##n##_ACCESS, NEN_REG_##n##_RESET, NEN_REG_##n##_MASK},
 #define RING_ENTRY_FOR(n, r) \
@@ -20,14 +11,10 @@ typedef struct {
 extern "C" {
 #endif
 
-static const reg_entry_t table[] = {NEN_REGISTERS(ENTRY) NEN_RING_REGISTERS(RING_ENTRY)};
+static const nen_reg_entry_t table[] = {NEN_REGISTERS(ENTRY) NEN_RING_REGISTERS(RING_ENTRY)};
 
 int nen_reg_count(void) { return (int)(sizeof table / sizeof table[0]); }
-const char *nen_reg_name(int i) { return table[i].name; }
-unsigned nen_reg_offset(int i) { return table[i].offset; }
-unsigned nen_reg_access(int i) { return table[i].access; }
-unsigned nen_reg_reset(int i) { return table[i].reset; }
-unsigned nen_reg_mask(int i) { return table[i].mask; }
+NEN_REG_TABLE_ACCESSORS(nen_reg, table)
 unsigned nen_int_bit(int which, int ring) {
   switch (which) {
     case 0: return NEN_INT_PPS;
