@@ -1,6 +1,7 @@
 // Clock, reset, cycle count, watchdog and seed of a testbench, included in its module.
 // The module sets TbHalfPeriod (in its own time unit) and TbWatchdogCycles before the include,
-// and defines NEN_TB_LOOP_DPI first to import the loop reference model.
+// and defines NEN_TB_LOOP_DPI first to import the loop reference model, or NEN_TB_HOST with
+// TbHostSeed for a register host u_host on host_req and host_rsp.
 
   // CLOCK AND WATCHDOG
   logic clk = 1'b0;
@@ -33,6 +34,21 @@
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
   endfunction
+
+`ifdef NEN_TB_HOST
+  // REGISTER HOST
+  nen_pkg::axil_req_t host_req;
+  nen_pkg::axil_rsp_t host_rsp;
+
+  nen_axil_host #(
+      .SEED(TbHostSeed)
+  ) u_host (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (host_req),
+      .rsp_i (host_rsp)
+  );
+`endif
 
 `ifdef NEN_TB_LOOP_DPI
   // LOOP REFERENCE MODEL

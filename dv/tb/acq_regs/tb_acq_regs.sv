@@ -5,15 +5,17 @@ module tb_acq_regs;
   import nen_pkg::*;
 
   localparam int unsigned Bands = 2;
-  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 400_000;
+  localparam int unsigned TbHostSeed = 21;
+
+  `define NEN_TB_HOST
+  `include "dv/common/nen_tb_base.svh"
 
   // header table through DPI
-  import "DPI-C" function int acq_reg_count();
-  import "DPI-C" function string acq_reg_name(int i);
-  import "DPI-C" function int unsigned acq_reg_offset(int i);
-  import "DPI-C" function int unsigned acq_reg_access(int i);
-  import "DPI-C" function int unsigned acq_reg_reset(int i);
-  import "DPI-C" function int unsigned acq_reg_mask(int i);
+  `include "dv/common/nen_reg_walk.svh"
+  `NEN_REG_TABLE(acq_reg)
+
   import "DPI-C" function int unsigned acq_base();
   import "DPI-C" function int unsigned acq_queue_depth();
   import "DPI-C" function int unsigned acq_job_ctrl(
@@ -42,24 +44,12 @@ module tb_acq_regs;
   import "DPI-C" function int unsigned acq_result_tag(int unsigned v);
   import "DPI-C" function int unsigned acq_result_status(int unsigned v);
 
-  localparam int unsigned AccessRw = 0;
-  localparam int unsigned AccessRo = 1;
-  localparam int unsigned AccessRov = 2;
-  localparam int unsigned AccessW1c = 3;
-  localparam int unsigned AccessWo = 4;
-
   localparam int unsigned StatusBandReset = 2;
   localparam int unsigned StatusNoSnapshot = 3;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  always #1 clk = !clk;
-
   // ==========================================================================
-  // DUT AND HOST
+  // DUT
   // ==========================================================================
-  axil_req_t host_req;
-  axil_rsp_t axil_rsp;
   logic irq;
   ring_rd_req_t [Bands-1:0] ring_req;
   ring_rd_rsp_t [Bands-1:0] ring_rsp = '0;
@@ -75,22 +65,13 @@ module tb_acq_regs;
   logic rec_ready = 1'b1;
   record_t rec;
 
-  nen_axil_host #(
-      .SEED(21)
-  ) u_host (
-      .clk_i (clk),
-      .rst_ni(rst_ni),
-      .req_o (host_req),
-      .rsp_i (axil_rsp)
-  );
-
   nen_acq #(
       .CFG(NEN_CFG_DEFAULT)
   ) u_dut (
       .clk_i            (clk),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_n),
       .axil_req_i       (host_req),
-      .axil_rsp_o       (axil_rsp),
+      .axil_rsp_o       (host_rsp),
       .irq_o            (irq),
       .ring_req_o       (ring_req),
       .ring_rsp_i       (ring_rsp),
@@ -108,24 +89,16 @@ module tb_acq_regs;
       .rec_o            (rec)
   );
 
-  longint unsigned checks = 0;
-  longint unsigned cycles = 0;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
-
   // RECORD MONITOR
   record_t records[$];
 
   always @(posedge clk) begin
-    if (rst_ni && rec_valid && rec_ready) records.push_back(rec);
+    if (rst_n && rec_valid && rec_ready) records.push_back(rec);
   end
 
   // With no published block the ring must never be read.
   always @(posedge clk) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       for (int b = 0; b < Bands; b++) begin
         if (ring_req[b].pop) $fatal(1, "ring %0d popped with no word", b);
       end
@@ -139,36 +112,6 @@ module tb_acq_regs;
   task automatic tick(int unsigned n = 1);
     repeat (n) @(negedge clk);
   endtask
-
-  task automatic wr(int unsigned addr, logic [31:0] data, axi_resp_e resp = RespOkay);
-    u_host.write(addr, data, resp);
-    checks++;
-  endtask
-
-  task automatic rd_check(int unsigned addr, logic [31:0] data, logic [31:0] mask = '1);
-    u_host.read_check(addr, data, mask);
-    checks++;
-  endtask
-
-  task automatic rd(int unsigned addr, output logic [31:0] data, input axi_resp_e resp = RespOkay);
-    u_host.read(addr, data, resp);
-    checks++;
-  endtask
-
-  function automatic int find(int unsigned offset);
-    for (int i = 0; i < acq_reg_count(); i++) begin
-      if (acq_reg_offset(i) == offset) return i;
-    end
-    return -1;
-  endfunction
-
-  function automatic int unsigned reg_at(string name);
-    for (int i = 0; i < acq_reg_count(); i++) begin
-      if (acq_reg_name(i) == name) return acq_reg_offset(i);
-    end
-    $fatal(1, "no register %s in the header", name);
-    return 0;
-  endfunction
 
   task automatic check(bit condition, string what);
     checks++;
@@ -223,6 +166,18 @@ module tb_acq_regs;
     check(q == 0 && r == 0, $sformatf("refused push (%s) changed the queue", what));
   endtask
 
+  task automatic refused_with(string name, logic [31:0] value, string what);
+    wr(reg_at(name), value);
+    refused(what);
+  endtask
+
+  // job 9 with one field of JOB_CTRL out of range
+  task automatic refused_ctrl(int unsigned capture, int unsigned log2_points, int unsigned coherent,
+                              int unsigned noncoherent, string what);
+    refused_with("JOB_CTRL", acq_job_ctrl(9, 0, capture, 0, log2_points, coherent, noncoherent, 3),
+                 what);
+  endtask
+
   task automatic wait_records(int unsigned count);
     int unsigned guard = 0;
     while (records.size() < count) begin
@@ -248,65 +203,23 @@ module tb_acq_regs;
   initial begin
     logic [31:0] data;
     int unsigned count;
-    int unsigned offset;
-    int unsigned access;
     int unsigned jobs;
     longint unsigned far_block;
 
-    $urandom(5);
+    tb_seed(5);
+    rst_n = 1'b0;
     tick(3);
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     tick(2);
 
     // EVERY REGISTER OF THE HEADER
-    count = acq_reg_count();
+    count = reg_count();
     check(count == 21, $sformatf("header lists %0d registers", count));
-    for (int i = 0; i < count; i++) begin
-      offset = acq_reg_offset(i);
-      access = acq_reg_access(i);
-      case (access)
-        AccessRw: begin
-          logic [31:0] mask;
-          logic [31:0] pattern;
-          mask = acq_reg_mask(i);
-          rd_check(offset, acq_reg_reset(i));
-          wr(offset, 32'hffff_ffff);
-          rd_check(offset, mask);
-          pattern = $urandom;
-          wr(offset, pattern);
-          rd_check(offset, pattern & mask);
-          wr(offset, acq_reg_reset(i));
-          rd_check(offset, acq_reg_reset(i));
-        end
-        AccessRo, AccessRov: begin
-          rd_check(offset, acq_reg_reset(i));
-          wr(offset, ~acq_reg_reset(i), RespSlverr);
-          rd_check(offset, acq_reg_reset(i));
-        end
-        AccessW1c: begin
-          rd_check(offset, acq_reg_reset(i));
-          wr(offset, acq_reg_mask(i));
-          rd_check(offset, acq_reg_reset(i));
-        end
-        AccessWo: begin
-          rd(offset, data, RespSlverr);
-          check(data == 0, $sformatf("%s: SLVERR read returned data", acq_reg_name(i)));
-        end
-        default: $fatal(1, "%s: unknown access type %0d", acq_reg_name(i), access);
-      endcase
-    end
+    walk_volatile_inverted = 1'b1;
+    reg_walk_all();
 
     // ADDRESS SCAN
-    // Every word of the first 256 bytes and a sample above answers OKAY exactly when the header lists a
-    // readable register there.
-    for (int unsigned a = 0; a < 32'h1_0000; a += (a < 32'h100) ? 4 : 32'h3f4) begin
-      int i;
-      bit readable;
-      i = find(a);
-      readable = (i >= 0) && acq_reg_access(i) != AccessWo;
-      rd(a, data, readable ? RespOkay : RespSlverr);
-      if (i < 0) wr(a, 32'hffff_ffff, RespSlverr);
-    end
+    reg_scan(32'h100, 32'h3f4, 32'h1_0000);
 
     // the block decodes the low 16 bits, so its window base reaches the same registers
     wr(acq_base() + reg_at("MIX_STEP"), 32'h1357_9bdf);
@@ -323,41 +236,26 @@ module tb_acq_regs;
     // ILLEGAL JOBS
     // Each push below breaks one rule of a legal job and must change nothing.
     stage_job(9, 0, 0, 64'd1000);
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 3, 0, 10, 2, 2, 3));
-    refused("capture 3");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 9, 2, 2, 3));
-    refused("log2 9");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 14, 1, 1, 3));
-    refused("log2 14");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 10, 0, 2, 3));
-    refused("coherent 0");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 10, 33, 1, 3));
-    refused("coherent 33");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 10, 2, 0, 3));
-    refused("noncoherent 0");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 10, 1, 33, 3));
-    refused("noncoherent 33");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 13, 2, 3, 3));
-    refused("Ncoh Nnc N of 49,152");
-    wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 10, 32, 2, 3));
-    refused("Ncoh Nnc N of 65,536");
+    refused_ctrl(3, 10, 2, 2, "capture 3");
+    refused_ctrl(0, 9, 2, 2, "log2 9");
+    refused_ctrl(0, 14, 1, 1, "log2 14");
+    refused_ctrl(0, 10, 0, 2, "coherent 0");
+    refused_ctrl(0, 10, 33, 1, "coherent 33");
+    refused_ctrl(0, 10, 2, 0, "noncoherent 0");
+    refused_ctrl(0, 10, 1, 33, "noncoherent 33");
+    refused_ctrl(0, 13, 2, 3, "Ncoh Nnc N of 49,152");
+    refused_ctrl(0, 10, 32, 2, "Ncoh Nnc N of 65,536");
     wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 10, 2, 2, 3));
-    wr(reg_at("RESAMPLE_STEP"), 32'h0000_ffff);
-    refused("resample step below 2^16");
+    refused_with("RESAMPLE_STEP", 32'h0000_ffff, "resample step below 2^16");
     wr(reg_at("RESAMPLE_STEP"), 32'h8000_0000);
-    wr(reg_at("CODE_STEP"), 0);
-    refused("code step 0");
+    refused_with("CODE_STEP", 0, "code step 0");
     wr(reg_at("CODE_STEP"), 32'h8000_0000);
-    wr(reg_at("SEARCH"), acq_search(0, 1));
-    refused("no bins");
-    wr(reg_at("SEARCH"), acq_search(65, 1));
-    refused("65 bins");
+    refused_with("SEARCH", acq_search(0, 1), "no bins");
+    refused_with("SEARCH", acq_search(65, 1), "65 bins");
     wr(reg_at("SEARCH"), acq_search(8, 1));
-    wr(reg_at("CODE_LENGTH"), acq_code_length(0, 0, 0));
-    refused("length 0");
+    refused_with("CODE_LENGTH", acq_code_length(0, 0, 0), "length 0");
     wr(reg_at("CODE_LENGTH"), acq_code_length(1023, 0, 0));
-    wr(reg_at("START_CHIP"), 1023);
-    refused("start chip at the length");
+    refused_with("START_CHIP", 1023, "start chip at the length");
     wr(reg_at("START_CHIP"), 1022);
     // the largest legal products
     wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 13, 4, 1, 3));
@@ -453,12 +351,12 @@ module tb_acq_regs;
     wr(reg_at("PUSH"), 0);
     expect_status(1, 1, 1, 31);
     @(negedge clk);
-    rst_ni = 1'b0;
+    rst_n = 1'b0;
     tick(3);
     check(
-        axil_rsp.aw_ready == 0 && axil_rsp.ar_ready == 0 && axil_rsp.b_valid == 0 && axil_rsp.r_valid == 0,
+        host_rsp.aw_ready == 0 && host_rsp.ar_ready == 0 && host_rsp.b_valid == 0 && host_rsp.r_valid == 0,
         "bus handshake in reset");
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     u_host.delay_max = 0;
     rd_check(reg_at("STATUS"), 0);
     u_host.delay_max = 3;
@@ -470,8 +368,7 @@ module tb_acq_regs;
     check(records.size() == 0, "record from a job dropped by the reset");
 
     if (checks < 400) $fatal(1, "too few checks: %0d", checks);
-    $display("acq_regs: %0d registers in the header, %0d checks, %0d cycles", count, checks,
-             cycles);
+    $display("acq_regs: %0d registers in the header, %0d checks, %0d cycles", count, checks, cycle);
     $display("PASS");
     $finish;
   end

@@ -4,33 +4,24 @@
 module tb_lock_regs;
   import nen_pkg::*;
 
-  import "DPI-C" function int track_reg_count();
-  import "DPI-C" function string track_reg_name(int i);
-  import "DPI-C" function int unsigned track_reg_offset(int i);
-  import "DPI-C" function int unsigned track_reg_access(int i);
-  import "DPI-C" function int unsigned track_reg_reset(int i);
-  import "DPI-C" function int unsigned track_reg_mask(int i);
+  localparam int unsigned Channels = nen_channels(NEN_CFG_DEFAULT);
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 600_000;
+  localparam int unsigned TbHostSeed = 17;
+
+  `define NEN_TB_HOST
+  `include "dv/common/nen_tb_base.svh"
+
+  `include "dv/common/nen_reg_walk.svh"
+  `NEN_REG_TABLE(track_reg)
+
   import "DPI-C" function int unsigned track_base();
   import "DPI-C" function int unsigned track_limit(int which);
   import "DPI-C" function int unsigned track_int_bit(int which);
 
-  localparam int unsigned Channels = nen_channels(NEN_CFG_DEFAULT);
-  localparam longint unsigned WatchdogCycles = 600_000;
-  localparam int unsigned AccessRw = 0;
-  localparam int unsigned AccessRo = 1;
-  localparam int unsigned AccessRov = 2;
-  localparam int unsigned AccessW1c = 3;
-  localparam int unsigned AccessWo = 4;
-
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  always #1 clk = !clk;
-
   // ==========================================================================
-  // DUT AND HOST
+  // DUT
   // ==========================================================================
-  axil_req_t axil_req;
-  axil_rsp_t axil_rsp;
   logic dump_valid = 1'b0;
   logic dump_ready;
   dump_t dump = '0;
@@ -40,41 +31,23 @@ module tb_lock_regs;
   logic [Channels-1:0] locked;
   logic irq;
 
-  nen_axil_host #(
-      .SEED(17)
-  ) u_host (
-      .clk_i (clk),
-      .rst_ni(rst_ni),
-      .req_o (axil_req),
-      .rsp_i (axil_rsp)
-  );
-
   nen_lock #(
       .CFG(NEN_CFG_DEFAULT)
   ) u_dut (
       .clk_i         (clk),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .dump_valid_i  (dump_valid),
       .dump_ready_o  (dump_ready),
       .dump_i        (dump),
       .rec_valid_o   (rec_valid),
       .rec_ready_i   (1'b1),
       .rec_o         (rec),
-      .axil_req_i    (axil_req),
-      .axil_rsp_o    (axil_rsp),
+      .axil_req_i    (host_req),
+      .axil_rsp_o    (host_rsp),
       .epoch_status_i(epoch_status),
       .locked_o      (locked),
       .irq_o         (irq)
   );
-
-  longint unsigned checks = 0;
-  longint unsigned cycles = 0;
-  logic [31:0] base;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   // ==========================================================================
   // HELPERS
@@ -82,37 +55,6 @@ module tb_lock_regs;
   task automatic tick(int unsigned n = 1);
     repeat (n) @(negedge clk);
   endtask
-
-  task automatic wr(int unsigned offset, logic [31:0] data, axi_resp_e resp = RespOkay);
-    u_host.write(base + offset, data, resp);
-    checks++;
-  endtask
-
-  task automatic rd_check(int unsigned offset, logic [31:0] data, logic [31:0] mask = '1);
-    u_host.read_check(base + offset, data, mask);
-    checks++;
-  endtask
-
-  task automatic rd(int unsigned offset, output logic [31:0] data,
-                    input axi_resp_e resp = RespOkay);
-    u_host.read(base + offset, data, resp);
-    checks++;
-  endtask
-
-  function automatic int find(int unsigned offset);
-    for (int i = 0; i < track_reg_count(); i++) begin
-      if (track_reg_offset(i) == offset) return i;
-    end
-    return -1;
-  endfunction
-
-  function automatic int unsigned reg_at(string name);
-    for (int i = 0; i < track_reg_count(); i++) begin
-      if (track_reg_name(i) == name) return track_reg_offset(i);
-    end
-    $fatal(1, "no register %s in the header", name);
-    return 0;
-  endfunction
 
   // one dump, taken before the task returns
   task automatic send(int channel, int generation, longint index, int prompt_i, int noise);
@@ -141,110 +83,74 @@ module tb_lock_regs;
   initial begin
     logic [31:0] data;
     int unsigned count;
-    int unsigned offset;
-    int unsigned access;
     int sync_channels[3] = '{0, 33, 71};
 
-    $urandom(29);
-    base = track_base();
+    tb_seed(29);
+    reg_base = track_base();
+    rst_n = 1'b0;
     tick(3);
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     tick(2);
 
     // EVERY REGISTER OF THE HEADER
-    count = track_reg_count();
+    // RECORD_BITS and CHAN_CFG refuse values out of their range, so they are walked here.
+    count = reg_count();
     if (count != 10 + 8 * 3 + 3 * Channels) $fatal(1, "header lists %0d registers", count);
+    walk_w1c_ones = 1'b1;
     for (int i = 0; i < count; i++) begin
       string name;
-      name   = track_reg_name(i);
-      offset = track_reg_offset(i);
-      access = track_reg_access(i);
-      case (access)
-        AccessRw: begin
-          logic [31:0] mask;
-          logic [31:0] pattern;
-          mask = track_reg_mask(i);
-          rd_check(offset, track_reg_reset(i));
-          if (name == "RECORD_BITS") begin
-            // only 1 to 64 bits per record are legal
-            wr(offset, mask, RespSlverr);
-            wr(offset, 32'(track_limit(0)) - 1, RespSlverr);
-            wr(offset, 32'(track_limit(1)) + 1, RespSlverr);
-            rd_check(offset, track_reg_reset(i));
-            for (int k = 0; k < 8; k++) begin
-              pattern = 32'($urandom_range(track_limit(0), track_limit(1)));
-              wr(offset, pattern | (~mask & $urandom));
-              rd_check(offset, pattern);
-            end
-          end else if (name.substr(0, 7) == "CHAN_CFG") begin
-            // bit periods up to 20 and windows up to 12 are legal
-            wr(offset, mask, RespSlverr);
-            wr(offset, 32'(track_limit(2)) + 1, RespSlverr);
-            wr(offset, (32'(track_limit(3)) + 1) << 8, RespSlverr);
-            rd_check(offset, track_reg_reset(i));
-            pattern = 32'($urandom_range(0, track_limit(3))) << 8 |
-                32'($urandom_range(0, track_limit(2)));
-            wr(offset, pattern | (~mask & $urandom));
-            rd_check(offset, pattern);
-            pattern = 32'(track_limit(3)) << 8 | 32'(track_limit(2));
-            wr(offset, pattern);
-            rd_check(offset, pattern);
-          end else begin
-            wr(offset, 32'hffff_ffff);
-            rd_check(offset, mask);
-            pattern = $urandom;
-            wr(offset, pattern);
-            rd_check(offset, pattern & mask);
-          end
-          wr(offset, track_reg_reset(i));
-          rd_check(offset, track_reg_reset(i));
+      int unsigned offset;
+      logic [31:0] mask;
+      logic [31:0] pattern;
+      name   = reg_name(i);
+      offset = reg_offset(i);
+      mask   = reg_mask(i);
+      if (name == "RECORD_BITS") begin
+        // only 1 to 64 bits per record are legal
+        rd_check(offset, reg_reset(i));
+        wr(offset, mask, RespSlverr);
+        wr(offset, 32'(track_limit(0)) - 1, RespSlverr);
+        wr(offset, 32'(track_limit(1)) + 1, RespSlverr);
+        rd_check(offset, reg_reset(i));
+        for (int k = 0; k < 8; k++) begin
+          pattern = 32'($urandom_range(track_limit(0), track_limit(1)));
+          wr(offset, pattern | (~mask & $urandom));
+          rd_check(offset, pattern);
         end
-        AccessRo: begin
-          rd_check(offset, track_reg_reset(i));
-          wr(offset, ~track_reg_reset(i), RespSlverr);
-          rd_check(offset, track_reg_reset(i));
-        end
-        AccessRov: begin
-          rd_check(offset, track_reg_reset(i));
-          wr(offset, 32'h5a5a_5a5a, RespSlverr);
-          rd_check(offset, track_reg_reset(i));
-        end
-        AccessW1c: begin
-          rd_check(offset, track_reg_reset(i));
-          wr(offset, 32'hffff_ffff);
-          rd_check(offset, track_reg_reset(i));
-        end
-        AccessWo: begin
-          rd(offset, data, RespSlverr);
-          if (data != 0) $fatal(1, "%s: SLVERR read returned data", name);
-        end
-        default: $fatal(1, "%s: unknown access type %0d", name, access);
-      endcase
+        wr(offset, reg_reset(i));
+        rd_check(offset, reg_reset(i));
+      end else if (name.substr(0, 7) == "CHAN_CFG") begin
+        // bit periods up to 20 and windows up to 12 are legal
+        rd_check(offset, reg_reset(i));
+        wr(offset, mask, RespSlverr);
+        wr(offset, 32'(track_limit(2)) + 1, RespSlverr);
+        wr(offset, (32'(track_limit(3)) + 1) << 8, RespSlverr);
+        rd_check(offset, reg_reset(i));
+        pattern = 32'($urandom_range(0, track_limit(3))) << 8 |
+            32'($urandom_range(0, track_limit(2)));
+        wr(offset, pattern | (~mask & $urandom));
+        rd_check(offset, pattern);
+        pattern = 32'(track_limit(3)) << 8 | 32'(track_limit(2));
+        wr(offset, pattern);
+        rd_check(offset, pattern);
+        wr(offset, reg_reset(i));
+        rd_check(offset, reg_reset(i));
+      end else begin
+        reg_walk(i);
+      end
     end
 
     // ADDRESS SCAN
-    // Every word of the first 2 KB and a sample above answers OKAY exactly when the header lists a
-    // register there.
-    for (int unsigned a = 0; a < 32'h1_0000; a += (a < 32'h800) ? 4 : 32'h1f4) begin
-      int i;
-      bit readable;
-      i = find(a);
-      readable = (i >= 0) && track_reg_access(i) != AccessWo;
-      rd(a, data, readable ? RespOkay : RespSlverr);
-      if (i < 0) begin
-        if (data != 0) $fatal(1, "SLVERR read at %h returned data", a);
-        wr(a, 32'hffff_ffff, RespSlverr);
-      end
-    end
+    reg_scan(32'h800, 32'h1f4, 32'h1_0000);
     // only the offset within the window is decoded
-    base = 32'hABCD_0000;
-    rd_check(reg_at("ID"), track_reg_reset(find(reg_at("ID"))));
-    base = track_base();
+    reg_base = 32'hABCD_0000;
+    rd_check(reg_at("ID"), reg_reset(find(reg_at("ID"))));
+    reg_base = track_base();
     // misaligned and partial accesses
     rd(reg_at("SYNC_CTRL") + 1, data, RespSlverr);
     wr(reg_at("SYNC_CTRL") + 2, 32'h1234_5678, RespSlverr);
-    u_host.write(base + reg_at("SYNC_CTRL"), 32'h0000_0101, RespSlverr, 4'b0011);
-    rd_check(reg_at("SYNC_CTRL"), track_reg_reset(find(reg_at("SYNC_CTRL"))));
+    u_host.write(reg_base + reg_at("SYNC_CTRL"), 32'h0000_0101, RespSlverr, 4'b0011);
+    rd_check(reg_at("SYNC_CTRL"), reg_reset(find(reg_at("SYNC_CTRL"))));
     checks++;
 
     // EPOCH GATHERER STATUS
@@ -337,7 +243,7 @@ module tb_lock_regs;
 
     if (checks < 2000) $fatal(1, "too few checks: %0d", checks);
     $display("lock_regs: %0d registers in the header, %0d checks, %0d cycles", count, checks,
-             cycles);
+             cycle);
     $display("PASS");
     $finish;
   end

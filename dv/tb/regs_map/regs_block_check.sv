@@ -11,23 +11,16 @@ module regs_block_check (
   localparam int unsigned Rings = 4;
   localparam longint unsigned WatchdogCycles = 5_000_000;
 
-  // header table through DPI
-  import "DPI-C" function int nen_reg_count();
-  import "DPI-C" function string nen_reg_name(int i);
-  import "DPI-C" function int unsigned nen_reg_offset(int i);
-  import "DPI-C" function int unsigned nen_reg_access(int i);
-  import "DPI-C" function int unsigned nen_reg_reset(int i);
-  import "DPI-C" function int unsigned nen_reg_mask(int i);
+  // header table through DPI, where a ring size below 7 is refused
+  `define NEN_REG_WALK_LEGAL(name, value) \
+    (name.substr(0, 8) == "RING_SIZE" ? 32'(7 + $urandom_range(0, 24)) : value)
+  `include "dv/common/nen_reg_walk.svh"
+  `NEN_REG_TABLE(nen_reg)
+
   import "DPI-C" function int unsigned nen_int_bit(
     int which,
     int ring
   );
-
-  localparam int unsigned AccessRw = 0;
-  localparam int unsigned AccessRo = 1;
-  localparam int unsigned AccessRov = 2;
-  localparam int unsigned AccessW1c = 3;
-  localparam int unsigned AccessWo = 4;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -102,7 +95,6 @@ module regs_block_check (
       .cmd_reject_event_i(cmd_reject_event)
   );
 
-  longint unsigned checks = 0;
   longint unsigned cycles = 0;
 
   // the channel register block, checked after this one
@@ -171,46 +163,14 @@ module regs_block_check (
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic wr(int unsigned addr, logic [31:0] data, axi_resp_e resp = RespOkay);
-    u_host.write(addr, data, resp);
-    checks++;
-  endtask
-
-  task automatic rd_check(int unsigned addr, logic [31:0] data, logic [31:0] mask = '1);
-    u_host.read_check(addr, data, mask);
-    checks++;
-  endtask
-
-  task automatic rd(int unsigned addr, output logic [31:0] data, input axi_resp_e resp = RespOkay);
-    u_host.read(addr, data, resp);
-    checks++;
-  endtask
-
-  function automatic int find(int unsigned offset);
-    for (int i = 0; i < nen_reg_count(); i++) begin
-      if (nen_reg_offset(i) == offset) return i;
-    end
-    return -1;
-  endfunction
-
-  function automatic int unsigned reg_at(string name);
-    for (int i = 0; i < nen_reg_count(); i++) begin
-      if (nen_reg_name(i) == name) return nen_reg_offset(i);
-    end
-    $fatal(1, "no register %s in the header", name);
-    return 0;
-  endfunction
-
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   initial begin
     logic [31:0] data;
     int unsigned count;
-    int unsigned offset;
-    int unsigned access;
 
-    done_o = 1'b0;
+    done_o   = 1'b0;
     checks_o = 0;
     wait (start_i);
     $urandom(13);
@@ -220,60 +180,14 @@ module regs_block_check (
 
     // EVERY REGISTER OF THE HEADER
     // Reset value and access type as the header states them.
-    count = nen_reg_count();
+    count = reg_count();
     if (count < 80) $fatal(1, "header lists only %0d registers", count);
-    for (int i = 0; i < count; i++) begin
-      offset = nen_reg_offset(i);
-      access = nen_reg_access(i);
-      case (access)
-        AccessRw: begin
-          logic [31:0] mask;
-          logic [31:0] pattern;
-          mask = nen_reg_mask(i);
-          rd_check(offset, nen_reg_reset(i));
-          pattern = mask;
-          wr(offset, pattern);
-          rd_check(offset, pattern & mask);
-          pattern = $urandom & mask;
-          if (nen_reg_name(i).substr(0, 8) == "RING_SIZE") pattern = 7 + $urandom_range(0, 24);
-          wr(offset, pattern);
-          rd_check(offset, pattern & mask);
-          wr(offset, nen_reg_reset(i));
-          rd_check(offset, nen_reg_reset(i));
-        end
-        AccessRo: begin
-          rd_check(offset, nen_reg_reset(i));
-          wr(offset, ~nen_reg_reset(i), RespSlverr);
-          rd_check(offset, nen_reg_reset(i));
-        end
-        AccessRov: begin
-          rd(offset, data);
-          wr(offset, 32'h5a5a_5a5a, RespSlverr);
-        end
-        AccessW1c: begin
-          rd_check(offset, nen_reg_reset(i));
-          wr(offset, nen_reg_mask(i));
-          rd_check(offset, nen_reg_reset(i));
-        end
-        AccessWo: begin
-          rd(offset, data, RespSlverr);
-          if (data != 0) $fatal(1, "%s: SLVERR read returned data", nen_reg_name(i));
-        end
-        default: $fatal(1, "%s: unknown access type %0d", nen_reg_name(i), access);
-      endcase
-    end
+    walk_in_mask = 1'b1;
+    walk_volatile_live = 1'b1;
+    reg_walk_all();
 
     // ADDRESS SCAN
-    // Every word of the first 4 KB and a sample above answers OKAY exactly when
-    // the header lists a readable register there.
-    for (int unsigned a = 0; a < 32'h1_0000; a += (a < 32'h1000) ? 4 : 32'h1f4) begin
-      int i;
-      bit readable;
-      i = find(a);
-      readable = (i >= 0) && nen_reg_access(i) != AccessWo;
-      rd(a, data, readable ? RespOkay : RespSlverr);
-      if (i < 0) wr(a, 32'hffff_ffff, RespSlverr);
-    end
+    reg_scan(32'h1000, 32'h1f4, 32'h1_0000);
     rd(32'h0001_0000, data, RespSlverr);
     rd(32'h8000_0010, data, RespSlverr);
     wr(32'h0001_0108, 32'h1, RespSlverr);
@@ -576,9 +490,9 @@ module regs_block_check (
     checks += u_chan.checks;
 
     $display("regs_map: %0d registers in the header, %0d checks of both blocks, %0d cycles",
-             nen_reg_count(), checks, cycles);
+             reg_count(), checks, cycles);
     checks_o = checks;
-    done_o = 1'b1;
+    done_o   = 1'b1;
   end
 
 endmodule

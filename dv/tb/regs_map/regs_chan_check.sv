@@ -9,12 +9,9 @@ module regs_chan_check (
 );
   import nen_pkg::*;
 
-  import "DPI-C" function int nen_chan_reg_count();
-  import "DPI-C" function string nen_chan_reg_name(int i);
-  import "DPI-C" function int unsigned nen_chan_reg_offset(int i);
-  import "DPI-C" function int unsigned nen_chan_reg_access(int i);
-  import "DPI-C" function int unsigned nen_chan_reg_reset(int i);
-  import "DPI-C" function int unsigned nen_chan_reg_mask(int i);
+  `include "dv/common/nen_reg_walk.svh"
+  `NEN_REG_TABLE(nen_chan_reg)
+
   import "DPI-C" function int unsigned nen_chan_code_lo(int w);
   import "DPI-C" function int unsigned nen_chan_code_hi(int w);
   import "DPI-C" function int unsigned nen_chan_int_bit(
@@ -24,11 +21,6 @@ module regs_chan_check (
 
   localparam int unsigned Bands = NEN_CFG_DEFAULT.bands;
   localparam int unsigned Lanes = Bands * NEN_CFG_DEFAULT.lanes_per_band;
-  localparam int unsigned AccessRw = 0;
-  localparam int unsigned AccessRo = 1;
-  localparam int unsigned AccessRov = 2;
-  localparam int unsigned AccessW1c = 3;
-  localparam int unsigned AccessWo = 4;
 
   // ==========================================================================
   // DUT AND MODELS
@@ -164,8 +156,6 @@ module regs_chan_check (
   // ==========================================================================
   // HELPERS
   // ==========================================================================
-  longint unsigned checks = 0;
-
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) $fatal(1, "regs_chan: %s", what);
@@ -174,37 +164,6 @@ module regs_chan_check (
   task automatic tick(int unsigned n = 1);
     repeat (n) @(negedge clk_i);
   endtask
-
-  task automatic wr(int unsigned addr, logic [31:0] data, axi_resp_e resp = RespOkay,
-                    logic [3:0] strobe = '1);
-    u_host.write(addr, data, resp, strobe);
-    checks++;
-  endtask
-
-  task automatic rd_check(int unsigned addr, logic [31:0] data);
-    u_host.read_check(addr, data, '1);
-    checks++;
-  endtask
-
-  task automatic rd(int unsigned addr, output logic [31:0] data, input axi_resp_e resp = RespOkay);
-    u_host.read(addr, data, resp);
-    checks++;
-  endtask
-
-  function automatic int find(int unsigned offset);
-    for (int i = 0; i < nen_chan_reg_count(); i++) begin
-      if (nen_chan_reg_offset(i) == offset) return i;
-    end
-    return -1;
-  endfunction
-
-  function automatic int unsigned reg_at(string name);
-    for (int i = 0; i < nen_chan_reg_count(); i++) begin
-      if (nen_chan_reg_name(i) == name) return nen_chan_reg_offset(i);
-    end
-    $fatal(1, "no register %s in the channel header", name);
-    return 0;
-  endfunction
 
   function automatic int unsigned band_reg(string name, int b);
     return reg_at($sformatf("%s(%0d)", name, b));
@@ -281,8 +240,6 @@ module regs_chan_check (
   // ==========================================================================
   initial begin
     logic [31:0] data;
-    int unsigned offset;
-    int unsigned access;
     int unsigned count;
     fe_status_t held[Bands];
     smem_status_t held_ring[Bands];
@@ -302,54 +259,13 @@ module regs_chan_check (
     tick(2);
 
     // EVERY REGISTER OF THE HEADER
-    count = nen_chan_reg_count();
+    count = reg_count();
     if (count < 131) $fatal(1, "channel header lists only %0d registers", count);
-    for (int i = 0; i < count; i++) begin
-      offset = nen_chan_reg_offset(i);
-      access = nen_chan_reg_access(i);
-      case (access)
-        AccessRw: begin
-          logic [31:0] mask;
-          logic [31:0] pattern;
-          mask = nen_chan_reg_mask(i);
-          rd_check(offset, nen_chan_reg_reset(i));
-          wr(offset, 32'hffff_ffff);
-          rd_check(offset, mask);
-          pattern = $urandom;
-          wr(offset, pattern);
-          rd_check(offset, pattern & mask);
-          wr(offset, nen_chan_reg_reset(i));
-          rd_check(offset, nen_chan_reg_reset(i));
-        end
-        AccessRov: begin
-          rd_check(offset, nen_chan_reg_reset(i));
-          wr(offset, 32'h5a5a_5a5a, RespSlverr);
-          rd_check(offset, nen_chan_reg_reset(i));
-        end
-        AccessW1c: begin
-          rd_check(offset, nen_chan_reg_reset(i));
-          wr(offset, nen_chan_reg_mask(i));
-          rd_check(offset, nen_chan_reg_reset(i));
-        end
-        AccessWo: begin
-          rd(offset, data, RespSlverr);
-          if (data != 0) $fatal(1, "%s: SLVERR read returned data", nen_chan_reg_name(i));
-        end
-        default: $fatal(1, "%s: access type %0d", nen_chan_reg_name(i), access);
-      endcase
-    end
+    reg_walk_all();
     check(fe_commits[0] == 0 && fe_commits[1] == 0 && lane_takes == 0, "header walk had an effect");
 
     // ADDRESS SCAN
-    // Every word below the code window answers OKAY exactly at a readable register of the header.
-    for (int unsigned a = 0; a < 32'h8000; a += (a < 32'h800) ? 4 : 32'h1fc) begin
-      int i;
-      bit readable;
-      i = find(a);
-      readable = (i >= 0) && nen_chan_reg_access(i) != AccessWo;
-      rd(a, data, readable ? RespOkay : RespSlverr);
-      if (i < 0) wr(a, 32'hffff_ffff, RespSlverr);
-    end
+    reg_scan(32'h800, 32'h1fc, 32'h8000);
     rd(reg_at("CH_CARR_STEP") + 2, data, RespSlverr);
     wr(reg_at("CH_CARR_STEP"), 32'h1234_5678, RespSlverr, 4'b1110);
     rd_check(reg_at("CH_CARR_STEP"), 32'h0);
@@ -522,7 +438,7 @@ module regs_chan_check (
       rd_check(nen_chan_code_lo(word), 32'h0bad_0000 + word);
     end
 
-    $display("regs_chan: %0d registers in the header, %0d checks", nen_chan_reg_count(), checks);
+    $display("regs_chan: %0d registers in the header, %0d checks", reg_count(), checks);
     done_o = 1'b1;
   end
 

@@ -7,29 +7,28 @@ module tb_regs_system;
 
   localparam int unsigned Rings = 4;
   localparam int unsigned Lanes = 6;
-  localparam longint unsigned WatchdogCycles = 200_000;
   localparam logic [63:0] RingBase = 64'h0000_0004_8000_0000;
+  localparam realtime TbHalfPeriod = 1.3;
+  localparam longint unsigned TbWatchdogCycles = 200_000;
+  localparam int unsigned TbHostSeed = 21;
 
-  import "DPI-C" function int nen_reg_count();
-  import "DPI-C" function string nen_reg_name(int i);
-  import "DPI-C" function int unsigned nen_reg_offset(int i);
+  `define NEN_TB_HOST
+  `include "dv/common/nen_tb_base.svh"
+
+  `include "dv/common/nen_reg_walk.svh"
+  `NEN_REG_TABLE(nen_reg)
+
   import "DPI-C" function int unsigned nen_int_bit(
     int which,
     int ring
   );
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b1;
-  always #1.3 clk = !clk;
-
   // a falling reset edge at the start puts every flop in its reset state at once
-  initial #0.1 rst_ni = 1'b0;
+  initial #0.1 rst_n = 1'b0;
 
   // ==========================================================================
   // BLOCKS
   // ==========================================================================
-  axil_req_t axil_req;
-  axil_rsp_t axil_rsp;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
   logic [2:0] irq;
@@ -65,20 +64,11 @@ module tb_regs_system;
   logic [Lanes-1:0] lane_status_ready;
   cmd_status_t lane_answer[Lanes];
 
-  nen_axil_host #(
-      .SEED(21)
-  ) u_host (
-      .clk_i (clk),
-      .rst_ni(rst_ni),
-      .req_o (axil_req),
-      .rsp_i (axil_rsp)
-  );
-
   nen_axi_mem #(
       .SEED(22)
   ) u_mem (
       .clk_i (clk),
-      .rst_ni(rst_ni),
+      .rst_ni(rst_n),
       .req_i (axi_req),
       .rsp_o (axi_rsp)
   );
@@ -87,9 +77,9 @@ module tb_regs_system;
       .CFG(NEN_CFG_DEFAULT)
   ) u_regs (
       .clk_i             (clk),
-      .rst_ni            (rst_ni),
-      .axil_req_i        (axil_req),
-      .axil_rsp_o        (axil_rsp),
+      .rst_ni            (rst_n),
+      .axil_req_i        (host_req),
+      .axil_rsp_o        (host_rsp),
       .irq_o             (irq),
       .time_cfg_o        (time_cfg),
       .time_commit_o     (time_commit),
@@ -112,7 +102,7 @@ module tb_regs_system;
       .CFG(NEN_CFG_DEFAULT)
   ) u_time (
       .clk_i          (clk),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .cfg_i          (time_cfg),
       .commit_i       (time_commit),
       .time_o         (time_now),
@@ -138,7 +128,7 @@ module tb_regs_system;
       .CFG(NEN_CFG_DEFAULT)
   ) u_dma (
       .clk_i               (clk),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .dump_valid_i        (1'b0),
       .dump_i              ('0),
       .rec_valid_i         (rec_valid),
@@ -186,16 +176,12 @@ module tb_regs_system;
   // ==========================================================================
   // The reference follows the commits that nen_regs hands to nen_time.
   time_ref model = new();
-  longint unsigned checks = 0;
-  longint unsigned cycles = 0;
   time_bits_t history[longint unsigned];
   longint unsigned pin_cycle;
   int unsigned model_edges = 0;
 
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-    if (rst_ni) begin
+    if (rst_n) begin
       if (time_commit != '0) begin
         commit_t c;
         c = '{default: 0};
@@ -225,23 +211,6 @@ module tb_regs_system;
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
-  function automatic int unsigned reg_at(string name);
-    for (int i = 0; i < nen_reg_count(); i++) begin
-      if (nen_reg_name(i) == name) return nen_reg_offset(i);
-    end
-    $fatal(1, "no register %s in the header", name);
-    return 0;
-  endfunction
-
-  task automatic wr(string name, logic [31:0] data, axi_resp_e resp = RespOkay);
-    u_host.write(reg_at(name), data, resp);
-    checks++;
-  endtask
-
-  task automatic rd(string name, output logic [31:0] data);
-    u_host.read(reg_at(name), data);
-  endtask
-
   task automatic tick(int unsigned n = 1);
     repeat (n) @(negedge clk);
   endtask
@@ -257,22 +226,27 @@ module tb_regs_system;
     logic [127:0] beat1;
     int unsigned waited;
 
-    $urandom(17);
+    tb_seed(17);
     tick(3);
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
+
+    // RESET VALUES OF THE HEADER
+    // Volatile registers follow nen_time and nen_dma, so only their response is checked.
+    walk_volatile_live = 1'b1;
+    reg_reset_values();
 
     // MEASUREMENT RING AND EVENTS
-    wr("RING_BASE_LO(1)", RingBase[31:0]);
-    wr("RING_BASE_HI(1)", RingBase[63:32]);
-    wr("RING_SIZE(1)", 32'd12);
-    wr("RING_CTRL(1)", 32'h1);
-    rd("RING_STATUS(1)", data);
+    wr(reg_at("RING_BASE_LO(1)"), RingBase[31:0]);
+    wr(reg_at("RING_BASE_HI(1)"), RingBase[63:32]);
+    wr(reg_at("RING_SIZE(1)"), 32'd12);
+    wr(reg_at("RING_CTRL(1)"), 32'h1);
+    rd(reg_at("RING_STATUS(1)"), data);
     if (data[1:0] != 2'(RingRunning)) $fatal(1, "ring 1 not running: %h", data);
-    wr("INT_ENABLE", nen_int_bit(3, 1) | nen_int_bit(0, 0));
-    wr("EVENT_CTRL", 32'h0000_0002 | (32'd0 << 10));
+    wr(reg_at("INT_ENABLE"), nen_int_bit(3, 1) | nen_int_bit(0, 0));
+    wr(reg_at("EVENT_CTRL"), 32'h0000_0002 | (32'd0 << 10));
     // steer the rate before the event, so the stamp depends on it
-    wr("TIME_RATE", 32'h2000_4000);
-    wr("TIME_COMMIT", 32'h1);
+    wr(reg_at("TIME_RATE"), 32'h2000_4000);
+    wr(reg_at("TIME_COMMIT"), 32'h1);
     tick(37);
     #0.4 event_pins[1] = 1'b1;
     pin_cycle = model.m;
@@ -281,7 +255,7 @@ module tb_regs_system;
       tick();
       if (++waited > 2000) $fatal(1, "no ring interrupt");
     end
-    rd("RING_WR_PTR(1)", data);
+    rd(reg_at("RING_WR_PTR(1)"), data);
     if (data != 32'h40) $fatal(1, "write pointer %h after one event", data);
     beat0 = u_mem.read_beat(RingBase);
     beat1 = u_mem.read_beat(RingBase + 16);
@@ -291,95 +265,95 @@ module tb_regs_system;
         beat1[95:64] != 32'd1) begin
       $fatal(1, "event record %h %h, expected stamp %h", beat0, beat1, stamp);
     end
-    wr("RING_RD_PTR(1)", 32'h40);
-    wr("INT_STATUS", nen_int_bit(3, 1));
+    wr(reg_at("RING_RD_PTR(1)"), 32'h40);
+    wr(reg_at("INT_STATUS"), nen_int_bit(3, 1));
     if (irq[1]) $fatal(1, "ring interrupt stays up");
     checks++;
 
     // PPS THROUGH THE REGISTERS
-    wr("TIME_CAPTURE", 32'h0);
-    rd("TIME_NOW_FRAC", frac);
-    rd("TIME_NOW_LO", lo);
-    rd("TIME_NOW_HI", hi);
+    wr(reg_at("TIME_CAPTURE"), 32'h0);
+    rd(reg_at("TIME_NOW_FRAC"), frac);
+    rd(reg_at("TIME_NOW_LO"), lo);
+    rd(reg_at("TIME_NOW_HI"), hi);
     now = {hi, lo, frac};
-    wr("PPS_INSTANT_FRAC", 32'h8000_0000);
-    wr("PPS_INSTANT_LO", lo + 32'd60);
-    wr("PPS_INSTANT_HI", hi);
-    wr("PPS_OFFSET_LO", 32'h2000_0000);
-    wr("PPS_OFFSET_HI", 32'hffff_ffff);
-    wr("PPS_PERIOD_LO", 32'h0);
-    wr("PPS_PERIOD_HI", 32'd100);
-    wr("PPS_PULSE", 32'd3);
-    wr("TIME_CTRL", 32'h1);
-    wr("TIME_COMMIT", 32'h4);
+    wr(reg_at("PPS_INSTANT_FRAC"), 32'h8000_0000);
+    wr(reg_at("PPS_INSTANT_LO"), lo + 32'd60);
+    wr(reg_at("PPS_INSTANT_HI"), hi);
+    wr(reg_at("PPS_OFFSET_LO"), 32'h2000_0000);
+    wr(reg_at("PPS_OFFSET_HI"), 32'hffff_ffff);
+    wr(reg_at("PPS_PERIOD_LO"), 32'h0);
+    wr(reg_at("PPS_PERIOD_HI"), 32'd100);
+    wr(reg_at("PPS_PULSE"), 32'd3);
+    wr(reg_at("TIME_CTRL"), 32'h1);
+    wr(reg_at("TIME_COMMIT"), 32'h4);
     waited = 0;
     while (!irq[0]) begin
       tick();
       if (++waited > 5000) $fatal(1, "no PPS interrupt");
     end
-    rd("PPS_COUNT", data);
+    rd(reg_at("PPS_COUNT"), data);
     if (data != 1 || model.edge_count < 1) $fatal(1, "PPS count %0d", data);
-    rd("PPS_ERROR", data);
+    rd(reg_at("PPS_ERROR"), data);
     if (data != model.error || data >= 32'h2000_4000)
       $fatal(1, "PPS error %h, expected %h", data, model.error);
-    rd("PPS_TIME_LO", lo);
-    rd("PPS_TIME_FRAC", frac);
+    rd(reg_at("PPS_TIME_LO"), lo);
+    rd(reg_at("PPS_TIME_FRAC"), frac);
     if ({lo, frac} != model.edge_time[63:0]) $fatal(1, "PPS time %h %h", lo, frac);
     // a phase step of half a period lands the next edge early, with an exact residual
-    wr("TIME_STEP_FRAC", 32'h0);
-    wr("TIME_STEP_LO", 32'd50);
-    wr("TIME_STEP_HI", 32'h0);
-    wr("TIME_COMMIT", 32'h2);
+    wr(reg_at("TIME_STEP_FRAC"), 32'h0);
+    wr(reg_at("TIME_STEP_LO"), 32'd50);
+    wr(reg_at("TIME_STEP_HI"), 32'h0);
+    wr(reg_at("TIME_COMMIT"), 32'h2);
     waited = 0;
     while (model.edge_count < 2) begin
       tick();
       if (++waited > 5000) $fatal(1, "no second PPS edge");
     end
     tick(2);
-    rd("PPS_COUNT", data);
+    rd(reg_at("PPS_COUNT"), data);
     if (data != 2) $fatal(1, "PPS count %0d", data);
-    rd("PPS_ERROR", data);
+    rd(reg_at("PPS_ERROR"), data);
     if (data != model.error) $fatal(1, "PPS error %h, expected %h", data, model.error);
     checks++;
 
     // COMMANDS THROUGH THE REGISTERS
     for (int k = 0; k < 10; k++) begin
-      wr("CMD_CTRL", {16'(100 + k), 16'(k % 3)});
-      wr("CMD_INDEX_LO", 32'(1000 + k));
-      wr("CMD_PUSH", 32'h0);
+      wr(reg_at("CMD_CTRL"), {16'(100 + k), 16'(k % 3)});
+      wr(reg_at("CMD_INDEX_LO"), 32'(1000 + k));
+      wr(reg_at("CMD_PUSH"), 32'h0);
     end
-    wr("CMD_CTRL", {16'd200, 16'd1});
-    wr("CMD_INDEX_LO", 32'd5);
-    wr("CMD_PUSH", 32'h0);
+    wr(reg_at("CMD_CTRL"), {16'd200, 16'd1});
+    wr(reg_at("CMD_INDEX_LO"), 32'd5);
+    wr(reg_at("CMD_PUSH"), 32'h0);
     tick(50);
-    rd("CMD_LEVEL", data);
+    rd(reg_at("CMD_LEVEL"), data);
     if (data != 32'h000b_0b00) $fatal(1, "command level %h", data);
     for (int k = 0; k < 11; k++) begin
-      rd("CMD_STATUS", data);
+      rd(reg_at("CMD_STATUS"), data);
       if (!data[0]) $fatal(1, "no outcome %0d", k);
       if (data[31:16] == 16'd200) begin
         if (data[6:4] != 3'(CmdNotAfterPrevious)) $fatal(1, "outcome %h for the late index", data);
       end else if (data[6:4] != 3'(CmdApplied) || data[31:16] < 100 || data[31:16] > 109) begin
         $fatal(1, "outcome %h", data);
       end
-      wr("CMD_STATUS_POP", 32'h0);
+      wr(reg_at("CMD_STATUS_POP"), 32'h0);
       checks++;
     end
-    wr("CMD_STATUS_POP", 32'h0, RespSlverr);
+    wr(reg_at("CMD_STATUS_POP"), 32'h0, RespSlverr);
     // 64 outcomes left unread reserve every entry, and the next push is refused
     for (int k = 0; k < 64; k++) begin
-      wr("CMD_CTRL", {16'(300 + k), 16'd10});
-      wr("CMD_INDEX_LO", 32'(5000 + k));
-      wr("CMD_PUSH", 32'h0);
+      wr(reg_at("CMD_CTRL"), {16'(300 + k), 16'd10});
+      wr(reg_at("CMD_INDEX_LO"), 32'(5000 + k));
+      wr(reg_at("CMD_PUSH"), 32'h0);
     end
-    wr("CMD_INDEX_LO", 32'd9000);
-    wr("CMD_PUSH", 32'h0, RespSlverr);
-    wr("CMD_STATUS_POP", 32'h0);
+    wr(reg_at("CMD_INDEX_LO"), 32'd9000);
+    wr(reg_at("CMD_PUSH"), 32'h0, RespSlverr);
+    wr(reg_at("CMD_STATUS_POP"), 32'h0);
     tick(4);
-    wr("CMD_PUSH", 32'h0);
+    wr(reg_at("CMD_PUSH"), 32'h0);
 
     if (checks < 1000 || model_edges < 2) $fatal(1, "too little checked");
-    $display("regs_system: %0d checks, %0d cycles", checks, cycles);
+    $display("regs_system: %0d checks, %0d cycles", checks, cycle);
     $display("PASS");
     $finish;
   end
