@@ -11,12 +11,11 @@ module tb_dma_cmdq;
   localparam int unsigned ContextsPerLane = 12;
   localparam int unsigned Slots = 2;
   localparam int unsigned Depth = 64;
-  localparam longint unsigned WatchdogCycles = 400_000;
   localparam longint signed AdjustLimit = 64'sd1 << 49;
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 400_000;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  always #1 clk = !clk;
+  `include "dv/common/nen_tb_base.svh"
 
   // ==========================================================================
   // DUT
@@ -55,7 +54,7 @@ module tb_dma_cmdq;
       .CFG(NEN_CFG_DEFAULT)
   ) u_dut (
       .clk_i               (clk),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .dump_valid_i        (1'b0),
       .dump_i              ('0),
       .rec_valid_i         ('0),
@@ -116,18 +115,12 @@ module tb_dma_cmdq;
   int unsigned reserved = 0;
   int unsigned next_tag = 1;
   longint unsigned checks = 0;
-  longint unsigned cycles = 0;
   int unsigned slverr_pushes = 0;
   int unsigned outcomes[cmd_status_e];
   longint max_wait = 0;
   int unsigned watch_channel = 1000;  // channel whose commands must not wait
   int unsigned pushing_tag = 0;  // push in progress
   int unsigned push_cycles = 0;  // cycles of the last push, its write included
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   // ==========================================================================
   // LANE MODELS
@@ -158,7 +151,7 @@ module tb_dma_cmdq;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_ni) begin
+    if (!rst_n) begin
       for (int l = 0; l < Lanes; l++) held[l].delete();
       for (int c = 0; c < Channels; c++) slots[c] = 0;
     end else begin
@@ -176,7 +169,8 @@ module tb_dma_cmdq;
             end
             void'(queued[ch].pop_front());
             commands[tag].where = Presented;
-            commands[tag].presented_at = longint'(cycles);
+            // cycle moves at the end of this edge, which is edge cycle + 1
+            commands[tag].presented_at = longint'(cycle + 1);
             if (ch == watch_channel && commands[tag].presented_at - commands[tag].pushed_at > max_wait) begin
               max_wait = commands[tag].presented_at - commands[tag].pushed_at;
             end
@@ -185,7 +179,7 @@ module tb_dma_cmdq;
           end else if (commands.exists(
                   tag
               ) && commands[tag].where == Racing && commands[tag].presented_at == 0) begin
-            commands[tag].presented_at = longint'(cycles);
+            commands[tag].presented_at = longint'(cycle + 1);
           end
         end
 
@@ -250,7 +244,7 @@ module tb_dma_cmdq;
   always @(negedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       lane_ready[l] <= lane_active && ($urandom_range(1, 100) <= lane_ready_percent);
-      if (!rst_ni) begin
+      if (!rst_n) begin
         presenting[l] = 0;
         lane_status_valid[l] <= 1'b0;
       end else if (!presenting[l]) begin
@@ -291,7 +285,7 @@ module tb_dma_cmdq;
 
   always @(negedge clk) begin
     status_pop <= 1'b0;
-    if (rst_ni && status_valid && !status_pop && $urandom_range(1, 100) <= pop_percent) begin
+    if (rst_n && status_valid && !status_pop && $urandom_range(1, 100) <= pop_percent) begin
       command_t c;
       int unsigned ch;
       if (!commands.exists(status.tag)) $fatal(1, "status for unknown tag %0d", status.tag);
@@ -396,7 +390,7 @@ module tb_dma_cmdq;
     rec.answered = 0;
     rec.done = 0;
     rec.presented_at = 0;
-    rec.pushed_at = longint'(cycles);
+    rec.pushed_at = longint'(cycle);
     if (channel >= Channels) begin
       rec.where = Rejected;
       rec.outcome_expected = CmdBadChannel;
@@ -504,11 +498,12 @@ module tb_dma_cmdq;
     int unsigned slverr_before;
     int unsigned first_tag;
 
-    $urandom(5);
+    tb_seed(5);
+    rst_n = 1'b0;
     push_cmd = '0;
     for (int l = 0; l < Lanes; l++) lane_status[l] = '0;
     tick(3);
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
 
     // MANY CHANNELS, MIXED OUTCOMES
     for (int c = 0; c < Channels; c++) next_index[c] = 0;
@@ -636,7 +631,7 @@ module tb_dma_cmdq;
     // RESET IN MID-OPERATION
     lane_answer_percent = 10;
     for (int k = 0; k < 20; k++) push_command(k, ahead(500));
-    #0.3 rst_ni = 1'b0;
+    #0.3 rst_n = 1'b0;
     #0.2;
     if (lane_valid !== '0 || status_valid !== 1'b0 || lane_status_ready !== '0) begin
       $fatal(1, "outputs active in reset");
@@ -657,7 +652,7 @@ module tb_dma_cmdq;
     // a push in the first cycle after reset
     // The queue is idle and empty, so the push is decided within its five
     // cycles and its command reaches lane 0 after one dispatch of four more.
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     first_tag = next_tag;
     push_command(9, ahead(100));
     if (push_cycles > 5) $fatal(1, "push after reset took %0d cycles", push_cycles);
@@ -679,7 +674,7 @@ module tb_dma_cmdq;
       $fatal(1, "coverage short: %0d checks, outcomes %p", checks, outcomes);
     end
     $display("dma_cmdq: %0d checks, %0d statuses (%0d applied, %0d late, %0d flushed), %0d cycles",
-             checks, popped, outcomes[CmdApplied], outcomes[CmdLate], outcomes[CmdFlushed], cycles);
+             checks, popped, outcomes[CmdApplied], outcomes[CmdLate], outcomes[CmdFlushed], cycle);
     $display("PASS");
     $finish;
   end

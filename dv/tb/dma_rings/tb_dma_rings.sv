@@ -8,11 +8,10 @@ module tb_dma_rings;
   localparam int unsigned Ports = 4;
   localparam int unsigned Lanes = 6;
   localparam int unsigned MaxOutstanding = 4;
-  localparam longint unsigned WatchdogCycles = 600_000;
+  localparam int unsigned TbHalfPeriod = 1;
+  localparam longint unsigned TbWatchdogCycles = 600_000;
 
-  logic clk = 1'b0;
-  logic rst_ni = 1'b0;
-  always #1 clk = !clk;
+  `include "dv/common/nen_tb_base.svh"
 
   // ==========================================================================
   // DUT
@@ -46,7 +45,7 @@ module tb_dma_rings;
       .CFG(NEN_CFG_DEFAULT)
   ) u_dut (
       .clk_i               (clk),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_n),
       .dump_valid_i        (dump_valid),
       .dump_i              (dump),
       .rec_valid_i         (rec_valid),
@@ -78,12 +77,6 @@ module tb_dma_rings;
   );
 
   longint unsigned checks = 0;
-  longint unsigned cycles = 0;
-
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
 
   // ==========================================================================
   // AXI4 SLAVE MODEL
@@ -116,8 +109,8 @@ module tb_dma_rings;
   bit [31:0] ring_size[Rings];
   axi_rsp_t rsp_next = '0;
 
-  always @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       accepted.delete();
       for (int r = 0; r < Rings; r++) complete[r].delete();
       outstanding = 0;
@@ -165,7 +158,7 @@ module tb_dma_rings;
         if (accepted[0].received == accepted[0].beats) begin
           burst_t b;
           b = accepted.pop_front();
-          b.ready_at = longint'(cycles) + $urandom_range(0, b_delay_max);
+          b.ready_at = longint'(cycle) + $urandom_range(0, b_delay_max);
           complete[b.id].push_back(b);
         end
       end
@@ -176,7 +169,7 @@ module tb_dma_rings;
           for (int k = 0; k < b_head.beats / 4; k++) acked[(b_head.addr>>6)+k] = 1;
         end else begin
           failed_addr[b_head.id]  = b_head.addr;
-          failed_cycle[b_head.id] = cycles;
+          failed_cycle[b_head.id] = cycle;
         end
         outstanding--;
         b_valid_q = 0;
@@ -185,7 +178,7 @@ module tb_dma_rings;
         int unsigned candidates[$];
         candidates.delete();
         for (int r = 0; r < Rings; r++) begin
-          if (complete[r].size() != 0 && complete[r][0].ready_at <= longint'(cycles)) begin
+          if (complete[r].size() != 0 && complete[r][0].ready_at <= longint'(cycle)) begin
             candidates.push_back(r);
           end
         end
@@ -297,8 +290,8 @@ module tb_dma_rings;
     offer_count[r]++;
   endfunction
 
-  always @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       // a record may already be offered while the DMA is in reset
       dump_valid_next = 1'b0;
       rec_valid_next  = '0;
@@ -384,7 +377,7 @@ module tb_dma_rings;
   endtask
 
   always @(negedge clk) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       for (int r = 0; r < Rings; r++) begin
         if (ring_status[r].wr_ptr != host_rd[r] && ring_status[r].state != RingIdle &&
             $urandom_range(
@@ -477,7 +470,7 @@ module tb_dma_rings;
   int unsigned halt_strobes[Rings];
   int unsigned written_strobes[Rings];
   always @(posedge clk) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       for (int r = 0; r < Rings; r++) begin
         drop_strobes[r] += ring_status[r].drop;
         halt_strobes[r] += ring_status[r].halt;
@@ -490,7 +483,8 @@ module tb_dma_rings;
     int unsigned free_slots;
     int unsigned dropped_before;
 
-    $urandom(3);
+    tb_seed(3);
+    rst_n = 1'b0;
     for (int r = 0; r < Rings; r++) begin
       ring_cfg[r] = '0;
       fail_burst[r] = 0;
@@ -508,7 +502,7 @@ module tb_dma_rings;
     if (axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 || axi_req.b_ready !== 1'b0) begin
       $fatal(1, "AXI active in reset");
     end
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     for (int r = 0; r < Rings; r++) enable(r);
 
     // NORMAL LOAD, NO DROPS
@@ -601,7 +595,7 @@ module tb_dma_rings;
     w_ready_percent = 50;
     b_delay_max = 30;
     traffic(200, 200, 1_000);
-    #0.3 rst_ni = 1'b0;
+    #0.3 rst_n = 1'b0;
     #0.2;
     if (axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 || axi_req.b_ready !== 1'b0 ||
         rec_ready !== '0) begin
@@ -619,7 +613,7 @@ module tb_dma_rings;
     // a record offered in the first cycle after reset is not taken
     port_percent[0] = 1000;
     tick(1);
-    rst_ni = 1'b1;
+    rst_n = 1'b1;
     #0.5;
     if (rec_ready !== '0) $fatal(1, "record taken in the first cycle after reset");
     tick(1);
@@ -641,8 +635,7 @@ module tb_dma_rings;
 
     if (checks < 1000) $fatal(1, "too few checks: %0d", checks);
     $display("dma_rings: %0d checks, records read %0d %0d %0d %0d, %0d cycles", checks,
-             written_strobes[0], written_strobes[1], written_strobes[2], written_strobes[3],
-             cycles);
+             written_strobes[0], written_strobes[1], written_strobes[2], written_strobes[3], cycle);
     $display("PASS");
     $finish;
   end
