@@ -485,48 +485,65 @@ The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (abo
 sub-unit and are not laid out on their own. The ``nen_code_ram`` count is the synthesis step of its layout run, after
 the code RAM took its write flag and data from the host port alone (4,177 cells before, in the unit builds above).
 
-.. list-table:: Routed blocks (``make pnr BLOCK=nen_time`` and ``make pnr BLOCK=nen_regs``, both whole)
+.. list-table:: Routed blocks (``make pnr BLOCK=<unit>``, each whole)
    :header-rows: 1
 
    * - figure
      - ``nen_time``
      - ``nen_regs``
+     - ``nen_dump_merge``
    * - cells after synthesis
      - 14,316
      - 8,921
+     - 6,826
    * - standard cells after the flow
      - 21,511
      - 13,570
+     - 10,652
    * - die area
      - 5,825 um2
      - 3,464 um2
+     - 2,412 um2
    * - utilization
      - 49%
      - 51%
+     - 54%
    * - ``clk_i`` setup, WC and BC
      - 958.3 and 1,322.8
      - 1,299.3 and 1,707.8
+     - 1,038.0 and 1,317.7
    * - ``clk_i`` hold, WC and BC
      - 43.8 and 20.0
      - 18.3 and 17.6
+     - 6.0 and 14.1
    * - unrouted signal nets
+     - 0
      - 0
      - 0
    * - router DRC violations
      - 0
      - 0
+     - 0
    * - ports without a minimum and a maximum delay
+     - 0
      - 0
      - 0
    * - run time with ``NUM_CORES=2``, two layouts side by side on a shared machine
      - 210 min, of which detailed routing 167 min (peak memory 6.0 GB)
      - 211 min, of which detailed routing 175 min (peak memory 4.2 GB)
+     - 57 min, of which detailed routing 46 min (peak memory 3.5 GB)
 
-Neither block has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
+None of the three has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
 ``cfg_i[144]`` through a chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``. That of
 ``nen_regs`` runs from the register address of its AXI4-Lite front (``u_axil.reg_addr_o``) through the decode to the
 output ``cmd_push_o``. The only finding of the constraint check in ``nen_time`` is the first stage of its event
 synchronizer, as intended.
+
+The dump merge takes the dump bus of every lane, 4,897 port bits in all, more than two tracks on M4 and M5 can place
+around a die of its size, so the flow configuration places its pins at one track on M4 to M7. Its worst routed setup
+path is combinational from port to port, from ``loop_ready_i`` through the merge's arbitration to the lane ready
+``lane_ready_o[4]``, and its worst hold path runs from a lane's dump bit straight into the output register of the
+merged dump (``dma_dump_o``).
 
 .. list-table:: Code RAM (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree synthesis)
    :header-rows: 1
