@@ -1,3 +1,4 @@
++incdir+dv/common
 +define+NEN_ASAP7_MACROS
 -f rtl/nen_acq_fft.f
 -f rtl/common/sim/macros.f

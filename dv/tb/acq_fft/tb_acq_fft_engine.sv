@@ -82,16 +82,7 @@ module tb_acq_fft_engine #(
 
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(Seed);
 
-  function automatic int unsigned rand32();
-    rng_state = rng_state ^ (rng_state >> 12);
-    rng_state = rng_state ^ (rng_state << 25);
-    rng_state = rng_state ^ (rng_state >> 27);
-    return 32'((rng_state * 64'h2545F4914F6CDD1D) >> 32);
-  endfunction
-
-  function automatic int unsigned below(int unsigned limit);
-    return rand32() % limit;
-  endfunction
+  `include "nen_tb_rand64.svh"
 
   function automatic int between(int low, int high);
     return low + int'(below(32'(high - low + 1)));

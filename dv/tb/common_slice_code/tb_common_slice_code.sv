@@ -34,6 +34,8 @@ module tb_common_slice_code;
     if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
   endfunction
 
+  `include "nen_code_ram_bench.svh"
+
   // ==========================================================================
   // DUT
   // ==========================================================================
@@ -46,10 +48,6 @@ module tb_common_slice_code;
   logic                       gen_ready;
   code_ram_req_t              gen_req;
   code_ram_rsp_t              gen_rsp;
-  logic           [Ports-1:0] ram_valid;
-  logic           [Ports-1:0] ram_ready;
-  code_ram_req_t  [Ports-1:0] ram_req;
-  code_ram_rsp_t  [Ports-1:0] ram_rsp;
 
   nen_code #(
       .CFG(CFG)
@@ -82,17 +80,6 @@ module tb_common_slice_code;
       .out_ready_i(ram_ready[0]),
       .out_req_o  (ram_req[0]),
       .out_rsp_i  (ram_rsp[0])
-  );
-
-  nen_code_ram #(
-      .CFG(CFG)
-  ) u_ram (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_valid_i(ram_valid),
-      .req_ready_o(ram_ready),
-      .req_i      (ram_req),
-      .rsp_o      (ram_rsp)
   );
 
   // ==========================================================================

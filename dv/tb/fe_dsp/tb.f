@@ -1,10 +1,4 @@
---timing
---timescale 1ps/1fs
--f rtl/nen_fe.f
-dv/gen/nen_gen_dpi.sv
-dv/gen/nen_gen.c
-dv/gen/nen_gen_dpi.c
-dv/common/nen_rf_driver.sv
+-f dv/common/nen_fe_bench.f
 dv/model/nen_model_lane.c
 dv/model/nen_model_code.c
 dv/model/nen_model_fe.c

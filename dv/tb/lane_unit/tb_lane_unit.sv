@@ -562,21 +562,6 @@ module tb_lane_unit;
   end
 
   // CONFIGURATION HELPERS
-  function automatic code_cfg_t ca_code(int prn);
-    int tap_a[8] = '{2, 3, 4, 5, 1, 2, 1, 2};
-    int tap_b[8] = '{6, 7, 8, 9, 9, 10, 8, 9};
-    code_cfg_t c = '0;
-    c.source = CodeLfsr;
-    c.g1_feedback = 14'h0204;
-    c.g1_output = 14'h0200;
-    c.g1_init = 14'h03FF;
-    c.g2_feedback = 14'h03A6;
-    c.g2_output = LfsrWidth'((1 << (tap_a[prn-1] - 1)) | (1 << (tap_b[prn-1] - 1)));
-    c.g2_init = 14'h03FF;
-    c.length = 16'd1023;
-    return c;
-  endfunction
-
   function automatic code_cfg_t short_code(int variant);
     code_cfg_t c = '0;
     c.source = CodeLfsr;
@@ -855,7 +840,7 @@ module tb_lane_unit;
     ring_cfg::blanked_block = 11;
 
     // 0: scalar C/A, commands at even and odd samples
-    cfg = make_cfg(ca_code(1), ModeScalar, 0, 0.249, -0.021, 300, 1, 1, 0);
+    cfg = make_cfg(code_ref_pkg::ca_cfg(1), ModeScalar, 0, 0.249, -0.021, 300, 1, 1, 0);
     m[0] = add_track(0, 1, cfg);
     c = make_cmd(0, tag++, 512 * 3 + 250);
     c.carr_adjust = 32'sd1000;
