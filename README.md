@@ -140,6 +140,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | full design `nen_top` after synthesis: cells, setup slack at WC | 1,452,013 cells (156 macros), +147.5 ps | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed, before the notch change: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_time` and `nen_regs` routed: setup slack at WC, hold slack at BC, unrouted nets, DRC | +958.3 and +1,299.3 ps, +20.0 and +17.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time`, `make pnr BLOCK=nen_regs` |
+| `nen_dump_merge` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,038.0 ps, +6.0 and +14.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_dump_merge` |
+| `nen_code_ram` layout, second attempt: worst hold after clock tree synthesis at BC, WC setup | -111.5 ps (stopped at the hold-buffer limit), +861.1 ps | no negative slack | `make pnr BLOCK=nen_code_ram` |
 | synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
@@ -148,7 +150,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Only `nen_fe`, `nen_time` and `nen_regs` have been laid out.
+Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs` and `nen_dump_merge` are routed with no miss, and `nen_code_ram` misses hold. The other units have not been laid out.
 
 ## Known issues
 
@@ -160,14 +162,13 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling, the register masks, the second peak in the best bin (about 4,000 more flops in `nen_acq` by a Yosys estimate), the lane's start hold and the lock register map writes. The full design has not been synthesized since.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue at 13.
-- The invariants of the scheduler proof (`dv/formal/nen_lane_sched_inv.sv`) are not instantiated by the `sched_unit` bench, so simulation does not run them.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
-- Test-bench scaffolding still repeats in places that `duplicates` finds: the register walks of `acq_regs`, `lock_regs`, `regs_system` and the block check of `regs_map`, the dump comparison loops of the `top_smoke`, `top_notch` and shared-bench scenarios, and the track records and dump-ring readers of `top_epoch` and `top_lock`. The `tb.f` lists of the front-end benches repeat each other.
+- `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `make test` takes 10 minutes 13 seconds on eight processors, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 49 minutes on two processors (`.ci/run` 69 minutes, within the 120-minute limit).
-- The layout of `nen_code_ram` stops at clock tree synthesis: hold repair on the paths from the write-data inputs into `access_wdata_q` reaches the flow's buffer limit after 1,547 buffers, with -92.5 ps of hold left (first attempt).
+- The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. Only `nen_fe` (before the notch change), `nen_time` and `nen_regs` have been laid out. The other units wait in the layout queue: detailed routing took about 170 minutes for 14,000 cells at `NUM_CORES=2` on the shared machine.
+- A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
 - `make gate` has no netlist yet. The reduced `nen_top` synthesis (about 4 GB for about two hours) was stopped twice when the machine ran out of memory, so the gate-level benches have been run only against stub netlists. `make gate-rtl`, the same scenario on the RTL at `NEN_CFG_SMALL`, passes.
 - The full-size `make synth` of `nen_top` was not run on the current sources.
 - Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
