@@ -21,7 +21,7 @@ row whose test does not exist yet says so.
        update 507 samples (10.56 us) later, and a caught-up lane revisited a context only after about 4,096 cycles.
      - A scalar or hybrid pass stops at the sample that closes the integration, and the context resumes at the next
        sample once the update is written, with resumed contexts served first. The loop delay is zero samples.
-     - Partly. ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. At the top level, with all 72 channels dumping in one millisecond for 20 ms (``make top-r1``), the worst update is applied 1,206 cycles after its dump.
+     - ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. At the top level, with all 72 channels dumping in one millisecond for 20 ms (``make top-r1``), the worst update is applied 1,206 cycles after its dump.
    * - R2
      - high
      - A band reset cleared only the FIFO write pointer. The read side replayed ten stale entries into the flushed ring
@@ -79,7 +79,7 @@ row whose test does not exist yet says so.
      - The long target runs had been moved out of ``make test``.
      - The targets run at full size in ``make test`` at the level that keeps them honest, and a run that cannot fit
        the CI time gets its own target.
-     - Partly. The logs of ``lane_unit``, ``loop_unit``, ``loop_jitter``, ``acq_unit`` and ``acq_trials`` under ``make test`` carry the lane cycles per block, the loop drain, the jitter, the acquisition cycle count and the first 10 trials. The 500 trials run under ``make acq-trials``. The 50 ms top-level run (``make top-50ms``) keeps 2,700 dump records bit-exact with no sample dropped in both clock configurations.
+     - The logs of ``lane_unit``, ``loop_unit``, ``loop_jitter``, ``acq_unit`` and ``acq_trials`` under ``make test`` carry the lane cycles per block, the loop drain, the jitter, the acquisition cycle count and the first 10 trials. The 500 trials run under ``make acq-trials``. The 50 ms top-level run (``make top-50ms``) keeps 2,700 dump records bit-exact with no sample dropped in both clock configurations. These two runs and the 500 trials do not fit the CI time, so each has its own target and ``make test`` runs a fixed slice of it (``top_50ms`` for 2 ms, ``acq_trials`` for 10 trials), as the README states.
    * - R12
      - low
      - The PPS error word was measured against the instant, not the instant plus the offset, and overflowed with an
