@@ -2,11 +2,242 @@ Test plan
 =========
 
 Every test is self-checking. Expected values come from the C reference model (written from this specification alone,
-without the RTL) or from an independent implementation in the testbench. Tests run in Verilator
+without the RTL) or from an independent implementation in the testbench. Tests of the RTL run in Verilator
 with assertions on, from random initial state, on fixed seeds, and each has a cycle watchdog. ``make test`` runs them
 all and prints one line per test and a closing count. Tests that fail and are listed in ``dv/known_failures.txt`` are
 reported as known issues. Tests of one testbench share its Verilator build and differ only in the run-time arguments
 of their ``plusargs`` file (``+scenario=cmds`` and so on for the shared top-level bench).
+
+Requirements and their checks
+-----------------------------
+
+The table traces every requirement (interfaces, invariants, targets, units and corner cases) to the tests that check
+it. A test is named only where it compares the behaviour with a model or an independent reference. A run that only
+exercises a case, or a cover point that only shows it happened, does not count. "Not checked at the top" means that no
+scenario of the shared top-level bench and no top-level long run compares it. "Not checked" means that no test does.
+Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Requirement
+     - Unit tests
+     - Top level
+   * - Two bands of complex 4-bit I and Q at 48 MS/s, each on its own sample clock, asynchronous to the core
+     - ``fe_cdc``, ``common_fifo_async``, ``dv_fe_xcheck``
+     - Every scenario, whose models take the RF driver's samples by index, ``top_smoke``, ``top_50ms``
+   * - Sample clocks 100 ppm off the core
+     - ``fe_cdc``, ``fe_overflow``, ``common_fifo_async``, ``smem_ring``, ``sched_unit``
+     - ``top_50ms`` (+100 and -100 ppm), ``make top-50ms`` (also both at +100 ppm), ``top_r1``
+   * - Each sample clock stays in its own domain up to the front-end FIFOs
+     - Not checked (a property of the structure, and no clock-domain check is run)
+     - Not checked
+   * - Registers through the 32-bit AXI4-Lite slave, shadow and commit
+     - ``regs_map`` (blocks alone), ``regs_system``, ``lock_regs``, ``acq_regs``
+     - ``regs_map`` (every register of the four headers), ``top_smoke`` (channel header), commits in ``top_time``
+       and ``top_epoch``
+   * - Host NCO command queue through the slave
+     - ``dma_cmdq``, ``regs_system``
+     - ``top_cmds``
+   * - Four event inputs for IMU data-ready and time marks
+     - ``time_event``
+     - ``top_time`` (every stamp against the time model)
+   * - Dump records through the 128-bit AXI4 master
+     - ``dma_rings``, ``merge_unit``
+     - Every scenario
+   * - Epoch records
+     - ``epoch_unit``
+     - ``top_epoch``
+   * - Acquisition result and bin records
+     - ``acq_unit``
+     - ``top_acq``, ``top_reset`` (a BandReset result)
+   * - Data-bit records
+     - ``lock_unit``
+     - ``make top-lock-long`` only. In ``make test`` no signal of ``top_lock`` carries data.
+   * - AXI4 bursts, backpressure and error responses
+     - ``dma_rings``
+     - ``top_axi``
+   * - PPS pin and its quantization-error word
+     - ``time_pps``
+     - ``top_time``
+   * - Level interrupts
+     - ``regs_map``, ``regs_system``, ``lock_regs``, ``acq_regs``
+     - Each line raised and cleared in ``top_time``, ``top_axi``, ``top_cmds``, ``top_reset``, ``top_acq``,
+       ``top_lock`` and ``top_smoke``
+   * - No port accepts a transfer in reset. Each reset alone, in mid-traffic, with an access in the first cycle after
+       it.
+     - ``common_fifo_async``, ``fe_reset``, ``epoch_unit``, ``acq_unit``, ``regs_map``, ``dma_rings``, ``lane``
+     - ``top_reset`` (each band and the core), the bench's check of both AXI ports in core reset. The first index
+       that a band accepts after its reset is read from ``FE_DROPPED`` and not compared with an expectation.
+   * - Every record carries its band's 64-bit sample index, unchanged by the crossing
+     - ``fe_cdc``, ``fe_overflow``, ``fe_reset`` (counter across 2^32), ``epoch_unit`` (indices near 4.8 billion)
+     - Record indices against the models in every scenario, all below 2^32
+   * - A front-end gap is flagged and invalidates the dumps it touches
+     - ``fe_cdc``, ``fe_dsp``, ``dv_fe_xcheck``, ``lane``, ``lane_unit``, ``acq_unit``
+     - Not checked at the top. No scenario drops RF valid, and every one requires zero gaps.
+   * - A FIFO overflow is flagged and invalidates dumps and latches, and time is never shifted
+     - ``fe_overflow``, ``fe_reset``, ``lane``, ``lane_unit``, ``epoch_unit``
+     - ``top_epoch`` (band-1 burst: fills only inside it, latches invalid, records bit-exact)
+   * - Every active channel takes each sample exactly once across blocks and context switches, with continuous NCO
+       state
+     - ``lane``, ``lane_unit``, ``sched_unit``, ``make formal`` (scheduler)
+     - ``top_50ms`` and ``make top-50ms`` (72 channels bit-exact, no drop or overrun), the dump comparison of every
+       scenario
+   * - A host command takes effect on the sample it names, or is rejected as late with a status
+     - ``lane``, ``lane_unit``, ``dma_cmdq``
+     - ``top_cmds`` (every outcome against the model, dumps bit-exact), ``top_reset`` (flushed and applied)
+   * - An epoch latches code phase, carrier phase and dump counters of all 72 channels on one sample index
+     - ``lane``, ``lane_unit``, ``epoch_unit``
+     - ``top_epoch``
+   * - Accumulators cannot overflow over 20 ms of full-scale input
+     - Not checked on the RTL. ``dv_model_selftest`` checks the C model only, and no RTL test integrates full-scale
+       input for 20 ms.
+     - Not checked
+   * - PPS fires within one core cycle of its instant, and the reported error is exactly the residual
+     - ``time_pps``
+     - ``top_time``, with each commit cycle fitted within its register write (see ``top_time`` below)
+   * - Target: 72 channels with six correlators, sample clocks 100 ppm off, no sample dropped over 50 ms
+     - ``lane_unit`` (cycles per block period), ``sched_unit``
+     - ``make top-50ms`` (50 ms), ``top_50ms`` (2 ms)
+   * - Target: one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums searched in at most 2.0 million cycles
+     - ``acq_unit`` (from the last captured sample to the result record)
+     - Not checked at the top. ``top_acq`` runs a smaller job and requires only a nonzero cycle count.
+   * - Target: decisions agree with the NumPy float search in at least 98% of 500 seeded trials
+     - ``make acq-trials`` on the ``acq_unit`` bench, ``acq_trials`` (first 10 trials)
+     - Not checked at the top
+   * - Target: code and carrier jitter within 1 dB of the thermal-noise expressions at 45 dB-Hz, 10 ms, 15 Hz PLL,
+       1 Hz DLL
+     - ``loop_jitter`` (pooled over 8 channels, dumps 200 to 1,999 of each, early-late spacing of one chip)
+     - Not checked at the top (the requirement places it on the loop unit)
+   * - Target: 72 channels dumping in one millisecond, every scalar update applied within 10 us of its dump
+     - ``loop_unit`` (72 dumps back to back)
+     - ``top_r1`` (2 ms), ``make top-r1`` (20 ms), from the lane's dump output to the dispatch of the pass that
+       applies the update, which must start at the dump sample
+   * - Scalar loops in hardware, vector tracking through the host's NCO base, hybrid mode
+     - ``loop_unit``, ``dv_loop_xcheck``, ``lane``
+     - ``top_50ms``, ``top_reset``, ``top_axi``, ``top_smoke``, ``top_cmds`` (switch to hybrid)
+   * - CORDIC atan2 Costas and normalized early-minus-late discriminators
+     - ``loop_unit``, ``dv_loop_xcheck``
+     - Every scenario with closed loops (default coefficients)
+   * - FLL cross-dot discriminator
+     - ``loop_unit``, ``dv_loop_xcheck``
+     - Not checked at the top. The top-level coefficients leave the FLL gains at zero.
+   * - Second- and third-order loop filters
+     - ``loop_unit``, ``dv_loop_xcheck``
+     - Third-order PLL and first-order DLL only. Second-order filters are not checked at the top.
+   * - Noise correlator at an autocorrelation null, C/N0
+     - ``lock_unit`` (within 1 dB)
+     - ``top_lock`` (bit-exact against the lock reference on two-dump windows). The 1 dB limit is met only by the
+       model chain of ``make top-lock-long``, without the RTL.
+   * - Phase lock indicator and loss of lock
+     - ``lock_unit``
+     - ``top_lock``
+   * - Cycle-slip flag
+     - ``lock_unit`` (an inserted half-cycle slip must be flagged)
+     - Not checked at the top. ``top_lock`` compares the slip status, but no slip is provoked.
+   * - 20 ms bit-sync histogram and bit extraction
+     - ``lock_unit``
+     - ``make top-lock-long`` only
+   * - GPS L1 C/A codes per the interface specification, G1 register 1 + x^3 + x^10
+     - ``code_galois`` (PRNs 1 to 32 against the public table), ``code_fill``
+     - C/A channels of ``top_50ms``, ``top_r1``, ``top_lock`` and others, dumps bit-exact
+   * - Gold-code LFSR pairs up to 14 stages with programmable taps, initial states and length
+     - ``code_galois``, ``code_fill``, ``common_slice_code``
+     - 10-stage C/A and 7-stage 127-chip pairs. 14-stage pairs are not checked at the top.
+   * - Shared memory-code RAM
+     - ``code_ram``, ``code_fill``
+     - ``top_smoke`` (a memory-code channel and the code RAM window)
+   * - Secondary codes and subcarrier loaded by software
+     - ``code_fill``, ``lane``, ``lane_unit``
+     - Not checked at the top
+   * - The RTL hard-codes no code other than GPS L1 C/A
+     - Not checked
+     - Not checked
+   * - Every phase accumulator steps exactly, and corrections are counted
+     - ``lane``, ``lane_unit``, ``loop_unit``
+     - Every dump and epoch comparison
+   * - Front end: DC removal
+     - ``fe_dsp``, ``dv_fe_xcheck``
+     - ``top_50ms``, ``top_smoke``, ``top_axi``
+   * - Front end: AGC histograms
+     - ``fe_dsp``, ``dv_fe_xcheck``
+     - Not checked at the top
+   * - Front end: pulse blanking
+     - ``fe_dsp``, ``dv_fe_xcheck``
+     - ``top_50ms``, ``top_smoke`` (on for band 1, dumps bit-exact, but no blanked sample is required)
+   * - Front end: two adaptive complex LMS notches per band
+     - ``fe_notch``, ``fe_dsp``, ``dv_fe_xcheck``
+     - ``top_notch``, ``top_notch_near`` (known failure), ``top_smoke``
+   * - Sample ring of 16 blocks of 512 samples feeding the lanes
+     - ``smem_ring``
+     - Every scenario
+   * - Snapshot path to acquisition
+     - ``smem_ring``, ``acq_unit``, ``acq_search``
+     - ``top_acq``
+   * - Three lanes per band, two samples per cycle, twelve contexts per lane at 75% load
+     - ``lane_unit``, ``sched_unit``
+     - ``top_50ms``, ``make top-50ms``
+   * - 32-bit carrier NCO, 48-bit code NCO, six complex correlators, context swapped at each block
+     - ``lane``, ``lane_unit``, ``sched_unit``
+     - Every dump comparison, all six taps
+   * - Dump timing on code epochs, integration and bit boundaries
+     - ``lane``, ``lane_unit``
+     - Every dump comparison, ``top_50ms`` (dump spacing)
+   * - Acquisition job queue
+     - ``acq_unit``, ``acq_regs``
+     - ``top_acq`` (one job), ``top_reset`` (a waiting job), ``regs_map`` (a full queue)
+   * - Acquisition resampler to two samples per chip, FFT of 1,024 to 8,192 points, conjugate code spectra
+     - ``acq_fft``, ``acq_search``, ``acq_unit``, ``acq_model``
+     - ``top_acq`` (2,048 points only)
+   * - Acquisition coherent and non-coherent sums, peak and second-peak search
+     - ``acq_search``, ``acq_unit``, ``acq_model``
+     - ``top_acq`` (one coherent block, two non-coherent sums)
+   * - 64-bit time base, PPS with steering and offset
+     - ``time_pps``
+     - ``top_time``
+   * - Event timestamps
+     - ``time_event``
+     - ``top_time``
+   * - Epoch generation and entry times
+     - ``time_event``, ``time_entry``, ``epoch_unit``
+     - ``top_epoch`` (entry times within a latency bound only)
+   * - Corner case: NCO command mid-block
+     - ``lane``, ``lane_unit``
+     - ``top_cmds``
+   * - Corner case: code wrap, dump and epoch on one sample
+     - ``lane``, ``lane_unit``
+     - ``top_epoch`` (channels 1, 14 and 37 in epoch 1)
+   * - Corner case: scalar to vector switch mid-integration
+     - ``lane``, ``lane_unit``
+     - ``top_cmds``, ``top_epoch``
+   * - Corner case: front-end overflow during a measurement epoch
+     - ``epoch_unit``
+     - ``top_epoch``
+   * - Corner case: PPS steering across a second boundary
+     - ``time_pps``
+     - ``top_time``
+
+The verification means that the requirements name are checked as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Means
+     - Check
+   * - galois checks the LFSR sequences
+     - ``code_galois``
+   * - NumPy floating-point acquisition model
+     - ``acq_model``, ``acq_search``, ``acq_trials`` and ``make acq-trials``. The float search takes the points
+       that the model's capture produced, so the capture itself is checked only bit-exact against the C model.
+   * - NumPy floating-point tracking model
+     - None exists. ``loop_jitter`` uses NumPy for the thermal-noise expressions and the loop noise bandwidths only.
+   * - IF generator at set C/N0, Doppler, dynamics, interference and clock offset
+     - ``dv_model_selftest`` checks C/N0, Doppler, clock offset and interference. Dynamics are not checked.
+   * - Proof of the lane scheduler at two lanes and three contexts
+     - ``make formal`` and ``make formal-ci`` (see Formal and mutants), and the same properties as SVA in
+       ``sched_unit``
 
 Unit tests
 ----------
@@ -47,7 +278,7 @@ Unit tests
    * - ``code_galois``
      - RTL chip sequences against sequences built by galois from the primitive polynomials, C/A PRNs 1 to 32 against the public octal table, L5 and 14-stage pairs.
    * - ``lane``
-     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at 780 context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
+     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
    * - ``lane_unit``
      - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9).
    * - ``sched_unit``
@@ -55,11 +286,13 @@ Unit tests
    * - ``merge_unit``
      - Six lane streams with backpressure: every dump once and in per-lane order to loop, lock and DMA, the DMA copy never held.
    * - ``loop_unit``
-     - Every update bit-exact against a C model of the loop chapter over about 12,900 dumps, commits at every distance behind a dump (R4), coefficient writes, mode switches, 72 dumps back to back, reset under traffic.
+     - Every update bit-exact against a C model of the loop chapter over about 13,000 dumps, commits at every distance behind a dump (R4), coefficient writes, mode switches, 72 dumps back to back, reset under traffic.
    * - ``dv_loop_xcheck``
      - nen_loop against the loop engine of the C reference model, 2,733 updates bit-exact, stale and vector dumps, 72 dumps in 1,195 cycles.
    * - ``loop_jitter``
-     - Closed loop at 45 dB-Hz, 10 ms, 15 Hz third-order PLL and 1 Hz DLL against the thermal-noise expressions in NumPy.
+     - Closed loop at 45 dB-Hz, 10 ms, 15 Hz third-order PLL and 1 Hz DLL with an early-late spacing of one chip,
+       every update bit-exact against the loop model, and the jitter pooled over 8 channels (dumps 200 to 1,999 of
+       2,000 each) within 1 dB of the thermal-noise expressions in NumPy.
    * - ``dv_loop_closure``
      - The generator, front-end, lane and loop models chained without the RTL, with the default taps and loop
        coefficients of the top-level benches (15 Hz third-order PLL, 1 Hz DLL, 1 ms). Two C/A channels at 45 dB-Hz,
@@ -125,16 +358,19 @@ Unit tests
        block (R10), band reset during a waiting and a running capture (P3), a full job queue, gap and blanked flags,
        reset in mid-job with an access in the first cycle after it, and the target case's search cycles (R7).
    * - ``acq_trials``
-     - The first 10 of the 500 seeded trials of ``make acq-trials``, each bit-exact against the model, decisions
-       against the NumPy float search.
+     - The first 10 of the 500 seeded trials of ``make acq-trials`` on the ``acq_unit`` bench, each bit-exact against
+       the model, decisions against the NumPy float search.
    * - ``top_smoke``
      - The whole block from the RF ports to host memory: both bands from the IF generator at +100 and -100 ppm through
        the front ends with DC removal, a notch and blanking on, C/A and LFSR-code channels in vector and scalar mode
        with the loop closed in hardware, a stop and restart as a new track, every dump record bit-exact against the C
-       model fed with the same RF samples, every register of both C headers, SLVERR cases and the code RAM window.
+       model fed with the same RF samples, every register of the channel-block header with spot checks of the ID,
+       acquisition and tracking windows, SLVERR cases and the code RAM window.
    * - ``top_acq``
-     - A job through the acquisition registers on a band-0 C/A signal from the IF generator: bin and result records
-       in host memory bit-exact against the acquisition model, the peak at the generated code phase and Doppler.
+     - A job of 2,048 points, five bins, one coherent block and two non-coherent sums through the acquisition
+       registers on a band-0 C/A signal from the IF generator: bin and result records in host memory bit-exact
+       against the acquisition model except the search cycle count, which must only be nonzero, and the peak at the
+       generated code phase and Doppler.
    * - ``top_notch``
      - A CW tone 700 kHz from a tracked C/A channel's carrier at a jammer-to-signal ratio of 35.8 dB, both notches
        on: convergence within the stated bound, every dump bit-exact, prompt power within 1 dB of a clean model run.
@@ -147,10 +383,12 @@ Unit tests
        the lane model, and ``cn0``, ``pli``, lock, loss, bit sync, slips, status, maps, pending bits and data-bit
        records bit-exact against the lock reference written from the lock chapter, fed with those dumps. The 45 and
        50 dB-Hz signals leave the band just before the end of their first window, and a channel locked there must
-       report the loss at the end of the next window.
+       report the loss at the end of the next window. Without ``+long`` no signal carries data and no data-bit record is
+       written, so bit sync and data bits are checked at the top only by ``make top-lock-long``.
    * - ``top_epoch``
      - Scenario ``+scenario=epoch`` of the shared top-level bench. Every record of every epoch set in the measurement
-       ring bit-exact against the C epoch and lane models, with the schedule committed before the bands start: epochs
+       ring bit-exact against the C epoch and lane models, except the entry times of the header record, which must
+       lie within 400 cycles of the capture of their sample, and the band skew, which must equal their difference, with the schedule committed before the bands start: epochs
        0 and 1 with all 72 channels latched and epochs 2 and 3 with 40, a code wrap, dump and epoch on one sample
        (channels 1, 14 and 37, epoch 1), a band-1 overflow burst in the integrations of epoch 3 (latches invalid,
        phases exact, fills only inside the burst), a band-1 reset with epoch 4 open (band 1 lost in epochs 4 to 7
@@ -299,7 +537,8 @@ The cover points of this plan are ``cover property`` statements. Those on a unit
 assertion section. Those that watch the whole block, or a unit whose sources are owned elsewhere, are bound from
 ``dv/cover/``: ``nen_top_cover`` into every ``nen_top`` (the shared top-level bench lists ``dv/cover/cover.f``) and
 ``nen_acq_cover`` into every ``nen_acq`` (also listed by ``acq_unit``). A hit is one clock edge at which the property
-holds, summed over instances and tests. The last column names the tests meant to reach each point.
+holds, summed over instances and tests. The last column names the tests meant to reach each point. A hit shows that
+the case occurred, not that it was checked. The checks are those of the traceability table above.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +615,7 @@ Long runs
 These targets measure figures that do not fit the CI time. ``make test`` runs a fixed slice of each. The top-level
 targets build the shared bench again at ``-Os`` in ``build/long``, once for all of them.
 
-* ``make acq-trials``: the 500 seeded acquisition trials at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
+* ``make acq-trials``: the 500 seeded acquisition trials on the ``acq_unit`` bench at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
   every result bit-exact against the model and the decision agreement with the NumPy float search.
 * ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
 * ``make top-r1``: 20 ms of the all-channel update latency measurement.
