@@ -41,13 +41,13 @@ one Verilator build. Every unit has its own self-checking tests. Tests that stil
 | --- | --- | --- |
 | `nen_fe` | sample-domain index tagging and FIFO, gap and overflow handling, DC removal, blanking, two power-normalized LMS notches, requantizer, AGC histograms with snapshot | built, tested bit-exact, laid out on ASAP7 (before the notch change) |
 | `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested |
-| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, checked against galois |
+| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference |
 | `nen_lane` (`nen_corr`, `nen_chctx`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, start hold behind epochs bounded and asserted |
 | `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model |
 | `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`) |
-| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met |
+| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), job and records bit-exact at the top (`top_acq`) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, `nen_regs` laid out on ASAP7 |
@@ -123,7 +123,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%) | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
-| bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records bit-exact (7,757 s) | | `make top-lock-long` |
+| bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records bit-exact (7,757 s), run on the sources before the lane's start hold change | | `make top-lock-long` |
 | notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
 | the same with the tone 250 kHz from the carrier | -1.63 dB | within 1 dB | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
@@ -166,6 +166,8 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `make test` takes 10 minutes 13 seconds on eight processors, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 49 minutes on two processors (`.ci/run` 69 minutes, within the 120-minute limit).
 - The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
+- Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, and FFT sizes other than 2,048. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
+- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, and `top_reset` takes the first index after a band release from `FE_DROPPED`.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
