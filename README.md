@@ -84,7 +84,7 @@ are expected on the path.
 | `make test T=name` | one test |
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate RTL faults of `doc/mutants.rst` for the admitted units, each applied to a copy |
-| `make coverage` | merges the coverage data that `make test` wrote for every test that builds RTL, unit and top level (tests whose data are missing or stale run again): line and branch coverage over `rtl/` with the exclusions of `dv/coverage_exclude.txt`, failing below 90%, and the cover points of `doc/test_plan.rst`, failing on one never hit that `dv/known_failures.txt` does not list |
+| `make coverage` | merges the coverage data that `make test` wrote for every test that builds RTL, unit and top level (tests whose data are missing or stale run again): line and branch coverage over `rtl/` with the exclusions of `dv/coverage_exclude.txt`, failing below 90%, and every labelled cover statement of `rtl/` and `dv/cover/` (the test plan's cover points among them), failing on one never hit that `dv/known_failures.txt` does not list |
 | `make formal` | the proofs of the lane scheduler and the NCO command queue in SymbiYosys, the bounded ones at full depth (outside CI) |
 | `make formal-ci` | the same properties, the bounded ones at reduced depths, two tasks at a time (in CI, 6 min 3 s of processor time, 7 min 47 s on a loaded 8-core machine) |
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
