@@ -492,31 +492,39 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - ``nen_time``
      - ``nen_regs``
      - ``nen_dump_merge``
+     - ``nen_code``
    * - cells after synthesis
      - 14,316
      - 8,921
      - 6,826
+     - 5,986
    * - standard cells after the flow
      - 21,511
      - 13,570
      - 10,652
+     - 8,063
    * - die area
      - 5,825 um2
      - 3,464 um2
      - 2,412 um2
+     - 2,593 um2
    * - utilization
      - 49%
      - 51%
      - 54%
+     - 47%
    * - ``clk_i`` setup, WC and BC
      - 958.3 and 1,322.8
      - 1,299.3 and 1,707.8
      - 1,038.0 and 1,317.7
+     - 1,488.4 and 1,841.3
    * - ``clk_i`` hold, WC and BC
      - 43.8 and 20.0
      - 18.3 and 17.6
      - 6.0 and 14.1
+     - 17.2 and 20.1
    * - unrouted signal nets
+     - 0
      - 0
      - 0
      - 0
@@ -524,7 +532,9 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - 0
      - 0
      - 0
+     - 0
    * - ports without a minimum and a maximum delay
+     - 0
      - 0
      - 0
      - 0
@@ -532,8 +542,9 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - 210 min, of which detailed routing 167 min (peak memory 6.0 GB)
      - 211 min, of which detailed routing 175 min (peak memory 4.2 GB)
      - 57 min, of which detailed routing 46 min (peak memory 3.5 GB)
+     - 36 min, of which detailed routing 17 min (peak memory 2.9 GB)
 
-None of the three has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
+None of the four has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
 ``cfg_i[144]`` through a chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``. That of
 ``nen_regs`` runs from the register address of its AXI4-Lite front (``u_axil.reg_addr_o``) through the decode to the
 output ``cmd_push_o``. The only finding of the constraint check in ``nen_time`` is the first stage of its event
@@ -543,7 +554,9 @@ The dump merge takes the dump bus of every lane, 4,897 port bits in all, more th
 around a die of its size, so the flow configuration places its pins at one track on M4 to M7. Its worst routed setup
 path is combinational from port to port, from ``loop_ready_i`` through the merge's arbitration to the lane ready
 ``lane_ready_o[4]``, and its worst hold path runs from a lane's dump bit straight into the output register of the
-merged dump (``dma_dump_o``).
+merged dump (``dma_dump_o``). The worst routed setup path of ``nen_code`` runs from the LFSR state register
+(``state_q``) through the chip window's shift into ``chips_q``, and its worst hold path from the request input into
+the secondary code length register.
 
 .. list-table:: Code RAM (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree synthesis)
    :header-rows: 1

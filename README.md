@@ -141,6 +141,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_fe` routed, before the notch change: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_time` and `nen_regs` routed: setup slack at WC, hold slack at BC, unrouted nets, DRC | +958.3 and +1,299.3 ps, +20.0 and +17.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time`, `make pnr BLOCK=nen_regs` |
 | `nen_dump_merge` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,038.0 ps, +6.0 and +14.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_dump_merge` |
+| `nen_code` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,488.4 ps, +17.2 and +20.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_code` |
 | `nen_code_ram` layout, second attempt: worst hold after clock tree synthesis at BC, WC setup | -111.5 ps (stopped at the hold-buffer limit), +861.1 ps | no negative slack | `make pnr BLOCK=nen_code_ram` |
 | synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
@@ -150,7 +151,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs` and `nen_dump_merge` are routed with no miss, and `nen_code_ram` misses hold. The other units have not been laid out.
+Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs`, `nen_dump_merge` and `nen_code` are routed with no miss, and `nen_code_ram` misses hold. The other units have not been laid out.
 
 ## Known issues
 
