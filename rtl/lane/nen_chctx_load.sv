@@ -201,7 +201,7 @@ module nen_chctx_load
           default: begin
             // the loop update of a resumed pass replaces the corrections its mode gives the loop
             if (update_pending_i) begin
-              if (pass_q.state.mode != ModeVector) begin
+              if (pass_q.state.mode inside {ModeScalar, ModeHybrid}) begin
                 pass_q.state.carr_corr <= ram_rdata_i[CodeFracWidth+:CarrPhaseWidth];
               end
               if (pass_q.state.mode == ModeScalar) begin

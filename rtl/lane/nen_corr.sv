@@ -263,7 +263,7 @@ module nen_corr
             if (cmd.set_code_step) begin
               code_base_q <= cmd.code_step;
             end
-            if (mode_next == ModeVector) begin
+            if (!(mode_next inside {ModeScalar, ModeHybrid})) begin
               carr_corr_q <= '0;
             end
             if (mode_next != ModeScalar) begin

@@ -115,7 +115,8 @@ module nen_corr_track
   assign dump_a = !slot_i.resume_first && !remain_q[CodeEpochWidth-1];
   assign dump_b = slot_i.two && !dump_a && (&remain_q) && wrap_ab;
   assign dump = dump_a || dump_b;
-  assign stop = dump && (mode_q != ModeVector);
+  // The reserved mode code 3 runs as vector, as in the loop engine, which sends it no update.
+  assign stop = dump && (mode_q inside {ModeScalar, ModeHybrid});
   assign valid_a = !(dump_a && stop);
   assign valid_b = slot_i.two && !stop;
 

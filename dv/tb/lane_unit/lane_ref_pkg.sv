@@ -293,7 +293,7 @@ package lane_ref_pkg;
         x = (x + code.slength() - 1) % code.slength();
       end
       if (cmd.set_mode) mode = cmd.mode;
-      if (mode == ModeVector) cc = 0;
+      if (!(mode inside {ModeScalar, ModeHybrid})) cc = 0;
       if (mode != ModeScalar) ck = 0;
     endfunction
 
@@ -363,7 +363,7 @@ package lane_ref_pkg;
           dump_samples.push_back(n);
           g = '0;
           d = d + 32'(n_periods);
-          if (mode != ModeVector) begin
+          if (mode inside {ModeScalar, ModeHybrid}) begin
             pointer = (pointer < 6) ? pointer : 6;
             if (int'(dump_count) == commit_dump) begin
               // the commit ends the wait: no loop correction, new taps and periods from here on

@@ -377,7 +377,7 @@ module tb_lane_unit;
     end else begin
       if (dump_valid && dump_ready) begin
         check_dump(dump);
-        if (dump.mode != ModeVector) begin
+        if (dump.mode inside {ModeScalar, ModeHybrid}) begin
           pending_update_t p;
           automatic int c = int'(dump.channel) - Lane * Contexts;
           p.due = cycle + longint'(loop_delay);
@@ -1670,6 +1670,33 @@ module tb_lane_unit;
       fail($sformatf("%s: %0.1f cycles per block exceeds 3840", name, per_block));
   endtask
 
+  // SCENARIO: RESERVED MODE
+  // Mode code 3 acts as vector: no wait at a dump and both corrections held at zero. One context
+  // starts in it, another switches to it from scalar by a command, with a scalar context beside.
+  task automatic scenario_reserved_mode();
+    chan_model m[3];
+    chan_cfg_t cfg;
+    nco_cmd_t c;
+    begin_scenario(16, 90, 2, 30);
+    cfg = make_cfg(short_code(3), chan_mode_e'(2'd3), 0, 0.22, 0.015, 21, 1, 1, 3);
+    m[0] = add_track(0, 1, cfg);
+    cfg = make_cfg(short_code(4), ModeScalar, 0, 0.23, 0.012, 33, 1, 1, 4);
+    m[1] = add_track(1, 1, cfg);
+    c = make_cmd(Lane * Contexts + 1, 1, 512 * 6 + 77);
+    c.set_mode = 1'b1;
+    c.mode = chan_mode_e'(2'd3);
+    queue_command(m[1], c, ExpectApplied, -1);
+    cfg = make_cfg(short_code(6), ModeScalar, 0, 0.19, 0.018, 5, 1, 1, 6);
+    m[2] = add_track(2, 1, cfg);
+    foreach (m[k]) begin
+      m[k].run(end_block * 512);
+      expect_statuses(m[k]);
+    end
+    if (m[0].dumps.size() < 4 || m[1].dumps.size() < 4) fail("reserved mode: too few dumps");
+    wait_done("reserved mode");
+    if (update_events[0] != 0) fail("reserved mode: a context in mode 3 waited for an update");
+  endtask
+
   // SCENARIO: ORDINARY BLOCKS
   // Twelve contexts that do not dump, for the per-pass overhead of a plain block.
   task automatic scenario_ordinary();
@@ -1720,6 +1747,7 @@ module tb_lane_unit;
     scenario_race();
     scenario_hold_stall();
     scenario_hold_loss();
+    scenario_reserved_mode();
     tb_verdict(checks, errors);
   end
 
