@@ -82,7 +82,7 @@ Ports
      - in
      - 4
      - async
-     - IMU data-ready and external time marks. Each level must be held for at least two core cycles to be seen.
+     - IMU data-ready and external time marks, sampled on ``clk_i`` (see PPS and events for the pulse width)
    * - ``pps_o``
      - out
      - 1
@@ -166,6 +166,17 @@ and tracking at 0x3_0000). Every register is one aligned 32-bit word written wit
 chapter lists every register and field, and its section Bus behaviour gives the handshake, the response timing and
 every case that answers SLVERR. An address in no window answers SLVERR from the decoder with read data zero.
 
+The decoder adds three cycles to the timing that the registers chapter gives at a block, two ahead of the block's
+handshake and one behind its response. We count from the cycle a in which ``nen_top`` accepts the transaction
+(``aw_ready`` and ``w_ready``, or ``ar_ready``, high). A register of the main block (window 0x0_0000) executes the
+access in cycle a + 3. A written value is in force from cycle a + 4, a read returns the value of cycle a + 3, and
+``b_valid`` or ``r_valid`` rises in cycle a + 5, except for a push, which waits in addition for the command queue's
+decision. An address in no window is answered in cycle a + 2.
+
+The decoder accepts a write once AW and W are both valid, and a read once AR is valid, in the cycle after it finds them
+waiting while idle. When both kinds wait in that cycle it takes the write first, unless the transaction it served last
+was a write. After a reset the write goes first. While both kinds keep waiting, they alternate.
+
 Each interrupt line is a level, high while an enabled status bit of its block is set. Status bits are sticky and
 cleared by writing ones, and every enable resets to zero.
 
@@ -236,8 +247,13 @@ Rings
 
 Ring r occupies 2^n bytes from a 64-byte aligned base (``RING_BASE``), with n from 7 to 31 (``RING_SIZE``).
 ``RING_WR_PTR`` and ``RING_RD_PTR`` are byte offsets into the ring and multiples of 64. The host owns the records from
-the read pointer up to the write pointer, and software keeps the read pointer below 2^n. The ring is full when one
-more record would make the two pointers equal, so it holds at most 2^n / 64 - 1 records.
+the read pointer up to the write pointer. The ring is full when one more record would make the two pointers equal, so
+it holds at most 2^n / 64 - 1 records.
+
+A write of ``RING_RD_PTR`` is never refused. The register keeps bits 31:6 as written and reads them back, and the
+master uses the value modulo 2^n, so a pointer at or beyond 2^n acts as its remainder (0x2040 in an 8 KB ring acts as
+0x0040). The master judges each record against the read pointer in force in the cycle it takes the record, and a write
+of ``RING_RD_PTR`` is in force from the cycle before its response (see Register bus).
 
 A ring is idle, running or halted (``RING_STATUS``). Setting the enable of an idle ring that is not busy makes it
 running and clears its write pointer, sequence number, drop count and error. Clearing the enable makes the ring idle.
@@ -270,7 +286,8 @@ The master writes a ring as follows.
      - in address order, no beat before its burst's address handshake, ``w_strb`` all ones, ``w_last`` on the last
        beat
    * - outstanding
-     - at most four bursts from address to response
+     - at most four bursts in total, whatever their rings, from address to response. One count serves all four
+       rings, so a ring may hold all four.
    * - ``b_ready``
      - high in every cycle after reset
    * - publication
@@ -306,6 +323,10 @@ their values after the push. A command names a channel and a sample index n of t
   sample n to n + 1,
 * a carrier phase adjustment and a code phase adjustment, added at sample n (a zero adjustment changes nothing),
 * a new mode (bit 10 with bits 13:12), in force from sample n.
+
+The mode field takes every value. The reserved code 3 is stored, read back and carried in dump and latch records
+as written, and the lane and the loop engine treat it exactly as vector mode (1). No value of the field answers
+SLVERR or gives its own outcome.
 
 The lane chapter (sections Events on one sample and Modes) defines what each does, and in which order a command,
 a dump, an epoch latch and a loop update on one sample take effect. In short, the command acts first. A mode change
@@ -347,10 +368,22 @@ takes at most two commands in one pass (a block, or the part of a block before o
 a later command whose sample lies in that pass is late.
 
 A command for a running channel is always late when n lies before the first sample (512 B) of the channel's current
-track. Otherwise
-whether it is applied or late depends on core timing, and both are correct outcomes. Verification checks that an
-applied command took effect exactly at n, bit for bit, and that a late one changed nothing. The order of outcomes
-between commands is free, except that the flushed outcomes of one channel keep push order.
+track. A command is always applied, or answered 3 by the chip window rule at n, when all of the following hold. Here m
+is the index of the newest sample that the band's RF port has taken by the cycle in which ``CMD_PUSH`` is answered.
+
+* n is at least m + 1,024 and at least 512 B.
+* At most one earlier command of the channel has no outcome in the status FIFO at that response.
+* The channel is running at the response, and no commit of the channel, reset of its band or overrun stops it
+  before sample n.
+
+The lane loads a pass of a block only after the ring has published it, and the block of n is complete at the RF port no
+earlier than 1,024 samples (about 8,190 core cycles) after the response. The command queue and the lane place a command
+in its shadow slot far sooner (command queue in the records and DMA chapter, section Command queue, and lane chapter,
+section Late commands). A command is late when the lane takes it after loading the pass of the channel that covers
+sample n, or while a pass of the channel in the block of n that stops at an earlier dump is in flight. Between these
+cases the outcome depends on core timing, and both applied and late are correct. Verification checks that an applied
+command took effect exactly at n, bit for bit, and that a late one changed nothing. The order of outcomes between
+commands is free, except that the flushed outcomes of one channel keep push order.
 
 Channels
 --------
@@ -364,31 +397,53 @@ Commits and generations).
 * A start names a block B. The channel's first sample is 512 B, with the state of the lane chapter, section Start,
   stop and flags. The channel waits until the ring publishes block B. A start on a block that the ring has already
   overwritten, or is about to, stops on its first pass, whose dumps carry the overrun flag.
-* An update replaces the tap offsets and the code periods per integration from the first pass of the channel loaded
-  after the lane takes it. That sample is a block start or the resume after a dump, and it depends on core timing.
+* An update replaces the tap offsets and the code periods per integration at one pass boundary s of the channel, so
+  every pass uses the old or the new values whole. s is the channel's cursor when its lane takes the commit, the
+  first sample of the first pass loaded after that: a block start 512 k, or in scalar and hybrid mode the dump sample
+  at which a channel waiting for its loop update resumes. The update ends that wait with no loop correction. The lane
+  takes the commit as soon as the channel's pass in flight, if any, is written back, and loads no other pass
+  meanwhile. That pass lies in a block already published, so s is never after m + 1,024, where m is the index of
+  the newest sample that the band's RF port has taken by the cycle of the ``CH_COMMIT`` response. This holds while
+  the lane takes the commit within 4,000 cycles of the response, which it does unless the record path holds its
+  datapath (a master whose bursts go unanswered). Which boundary up to that sample depends on core timing.
 * A stop disables the channel.
+
+``CH_MODE`` bits 1:0 take the reserved code 3 like the mode field of a command. It is read back and recorded as 3
+and runs as vector mode.
 
 A channel also stops when its band is reset (time lost) and when it reaches a block that the ring writer overwrote
 (overrun). Neither raises the generation. Dumps of an old generation that reach the loop engine after a commit are
 dropped and counted in ``LOOP_STALE`` (channel-block interrupt bit 4).
 
 The accumulators cannot wrap within 2^31 / 80 samples (26,843,545, about 559 ms at 48 MS/s), which covers the 20 ms
-that the requirements set. Software keeps the integration (code periods per integration times the code period)
-within that length.
+that the requirements set. The registers do not bound the integration (code periods per integration times the code
+period), and a longer one can hold more. Each accumulator then wraps modulo 2^32, as a 32-bit two's complement sum,
+and no flag or status reports it. The dump's valid bit is unaffected. In simulation the lane's assertions
+``AccumulatorNoWrapI`` and ``AccumulatorNoWrapQ`` stop the run at a wrap. Software keeps the integration within the
+bound.
 
 Measurement epochs
 ------------------
 
-Epochs are scheduled on band-0 sample indices, with a first index and a period. Band 1 latches at the band-0 index
-plus a programmable offset. Software sets a period of at least 48,000 samples (1 ms), which the registers do not
-check. Every lane accounts for each of its contexts at every epoch, with a latch for a context whose pass covers the
-epoch sample and an absent entry, with its reason, for a context that is disabled, stopped or not yet started there.
-An epoch therefore completes with exactly 72 entries.
+Epochs are scheduled on band-0 sample indices, with a first index and a period. Band 1 latches at the band-0 index plus
+a programmable offset. Every lane accounts for each of its contexts at every epoch, with a latch for a context whose
+pass covers the epoch sample and an absent entry, with its reason, for a context that is disabled, stopped or not yet
+started there. An epoch therefore completes with exactly 72 entries.
 
 A set leaves for the measurement ring only when the ring is running with at least 121 free records (the 73 of the set
 and a reserve). Otherwise the whole set is dropped, counted in ``EPOCH_DROPPED`` and signalled by tracking interrupt
 bit 0. A measurement ring of 4 KB can therefore never take a set, and it must be 8 KB or larger. A new epoch that
 finds the previous one not yet drained is dropped and counted in the same way.
+
+The period is not checked, and every value from 0 to 2^32 - 1 is taken. Epoch k lies at the first index plus k periods.
+The schedule offers epoch k + 1 to the lanes only after every lane has taken epoch k and the gatherer has handed the set
+before it to the ring, so no epoch is skipped and the numbers run on without a gap, apart from the sets dropped and
+counted as above. A set needs a few thousand core cycles, against 384,000 in 1 ms, so a period of 48,000 samples or more
+keeps pace while the master's bursts are answered. With a period too short for one set to leave in time, the schedule
+falls behind the samples and stays behind until the next epoch commit. A context that has already passed the sample of
+an epoch when its lane takes it is reported absent (``LatchStopped``, or ``LatchNotStarted`` for a track started after
+that sample), and the epoch's entry time is written as not measured. A period of 0 puts every epoch on the first index,
+so each track latches it at most once, and the sets follow one another as fast as the ring takes them.
 
 A band reset completes every open epoch with absent entries for the contexts of that band. From then on the band is
 reported absent (``EPOCH_BANDS``) in every epoch until software commits a new band-1 epoch offset (for band 1) or a
@@ -411,10 +466,22 @@ gives the outcome of each rate change and phase step that meets a PPS instant. N
 that a forward step passes still fires, with a saturated residual and ``PPS_STATUS`` bit 0 set when the overshoot is a
 sample or more. While PPS is disabled (``TIME_CTRL`` bit 0 clear at the last PPS commit) no edge fires.
 
+A write of ``TIME_COMMIT`` that ``nen_top`` accepts in cycle a strobes the time base in cycle w = a + 4, the cycle
+before ``b_valid`` rises, and the time base chapter counts the commit's effect from w. The time base takes every
+shadow value (``TIME_CTRL``, rate, step, PPS and epoch registers) in cycle w. So a commit uses every shadow write
+answered before the commit was accepted, and no shadow write after, including one issued right after the commit's
+response, which waits for the next commit. A write of ``TIME_CAPTURE`` accepted in cycle a latches ``TB(a + 3)``, the
+time base two cycles before ``b_valid`` rises, into ``TIME_NOW``, and every read accepted after its response returns
+that value until the next capture.
+
 An enabled event input records each selected edge with the time base of the cycle in which its synchronizer first
-captured the new level, exactly (time base chapter, section Events). Each input holds one pending record, and an edge
-that finds it pending is dropped, counted in ``EVENT_DROPPED`` and signalled by interrupt bit 2. The event count in
-the record then shows a gap.
+captured the new level, exactly (time base chapter, section Events). Each input passes two synchronizer flops and an
+edge detector, all on ``clk_i``. A level is seen when the first flop samples it at a rising edge of ``clk_i``, so a
+pulse, and a gap between two pulses, is always seen when it covers a whole core cycle (2.6 ns) plus the flop's setup and
+hold time, and may be missed when it is shorter. In simulation a level present at one rising edge of ``clk_i`` is seen.
+A pulse seen at a single clock edge gives a rising and a falling edge in consecutive cycles. Each input holds one
+pending record, and an edge that finds it pending is dropped, counted in ``EVENT_DROPPED`` and signalled by interrupt
+bit 2. The event count in the record then shows a gap.
 
 Acquisition
 -----------
@@ -437,17 +504,17 @@ free and every outcome listed is correct.
    * - Requests
      - Outcome
    * - an AXI4-Lite read and write waiting together, to one address or not
-     - They are served one after the other, alternately while both kinds keep waiting. Which of a read and a write
-       that arrive in the same cycle goes first is free, so a read of the address being written returns the old or
-       the new value.
+     - They are served one after the other. The write goes first unless the last transaction served was a write,
+       and the two alternate while both kinds keep waiting (see Register bus). A read of the address being written
+       returns the old value when it goes first and the new value otherwise.
    * - a hardware event and a host write of ones to its W1C status bit in one cycle
      - The bit stays set.
    * - a host read and a hardware update of a multi-word value
      - ``FE_CFG_INDEX`` and ``BAND_PUBLISHED``: a read of the low word captures the high word, so the pair read low
        first is consistent. ``TIME_NOW`` changes only at a write of ``TIME_CAPTURE``, so a read after the capture's
        response returns that capture. The PPS words change only at an edge, so a set read between two reads of
-       ``PPS_COUNT`` that agree belongs to one edge. The front-end statistics are consistent while
-       ``FE_SNAPSHOT`` holds them.
+       ``PPS_COUNT`` that agree belongs to one edge. The front-end statistics are consistent while ``FE_SNAPSHOT`` holds
+       them.
    * - a front-end commit while an earlier one is still pending
      - The newer settings replace the pending ones, and the next entry popped adopts them.
    * - a channel commit or a coefficient write while the previous one is busy
@@ -466,8 +533,9 @@ free and every outcome listed is correct.
      - They must name increasing samples, or the later one is rejected at the push (code 2). At most two take
        effect in one pass of the channel, and a further one whose sample lies in that pass is late.
    * - a command and the pass that covers its sample
-     - Applied at its sample if it reaches a shadow slot before the lane loads that sample, late otherwise. Both are
-       correct unless the sample lies before the channel's first sample, which is always late.
+     - Applied at its sample if it reaches a shadow slot before the lane loads that sample, late otherwise. A sample
+       before the channel's first sample is always late, and a command that meets the conditions of Commands is
+       always applied.
    * - a command, a code wrap, a dump and an epoch latch on one sample
      - The command first, then the dump check, then the epoch latch, then the accumulation of the sample (lane
        chapter, section Events on one sample).
@@ -480,16 +548,21 @@ free and every outcome listed is correct.
    * - a command push and a full status FIFO
      - A status entry is reserved at every push. A push that finds all 64 reserved gets SLVERR and leaves no trace.
    * - a start commit and a reset of the channel's band
-     - The start is either stopped by the reset, with the channel left stopped, or takes effect on the band's new
-       sample count. Which one is free, so software restarts a band's channels after the band's reset is seen.
+     - A start that the lane grants up to the cycle in which the band's time loss reaches it is stopped by the loss.
+       Its generation stands, the channel is left stopped with no dump of the new track, and its commands are
+       flushed. A start granted later runs on the band's new sample count. The time loss reaches the lanes in the cycle
+       that sets channel-block interrupt bit b, so a start written after that bit has been read set always runs.
+       For one written earlier, either outcome is correct, so software restarts a band's channels after the band's
+       reset is seen.
    * - a host write of the memory-code RAM and a channel or job that reads the same words
      - Not allowed. Software changes a code only while no channel or acquisition job uses it.
    * - a record and a full host ring
      - The record is dropped, counted and leaves a sequence gap. An epoch set is dropped whole before it reaches the
        ring (see Measurement epochs).
    * - a record and a write of ``RING_RD_PTR``
-     - The record is judged against the old or the new read pointer, so it may be dropped as if the ring were still
-       full.
+     - The record is judged against the pointer in force in the cycle the master takes it. The new pointer is in
+       force from cycle a + 4 of the write, so a record taken up to cycle a + 3 may still be dropped as if the ring
+       were full.
    * - a record and a halted ring
      - The record is dropped and counted.
    * - a ring's enable cleared while records of it are staged or in flight

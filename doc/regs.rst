@@ -14,10 +14,14 @@ slave. All four blocks use the same bus front end (``nen_regs_axil``), so the ru
 Bus behaviour
 -------------
 
-The slave serves one transaction at a time. A write is taken once both AW and W are valid, so the master may raise
-them in either order. When a read and a write wait together they are served alternately. The response is valid in
-the second cycle after the address handshake, except for a push, which waits in addition for the command queue's
-decision. Every ready and valid output is a decode of the slave's state register, so all are low
+The slave serves one transaction at a time. A write is taken once both AW and W are valid, so the master may raise them
+in either order. When a read and a write both wait in a cycle in which the slave is idle, the write is taken first
+unless the last transaction served was a write. After a reset the write goes first, and the two alternate while both
+kinds keep waiting. In the main, channel and acquisition blocks the access executes in the cycle after the address
+handshake, where a read takes its value and a write's new value is in force from the next cycle, and the response is
+valid in the second cycle after the handshake. Three cases answer later: a push waits in addition for the command
+queue's decision, an access of the memory-code window waits for the code RAM (see Memory-code window), and the tracking
+block answers in the third cycle. Every ready and valid output is a decode of the slave's state register, so all are low
 in reset and the slave accepts a transfer in the first cycle after reset ends. A reset in the middle of a transaction
 abandons it, and the master must raise it again.
 
@@ -105,7 +109,8 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``TIME_COMMIT``
      - WO
      -
-     - write ones to commit: 0 rate, 1 phase step, 2 PPS, 3 epoch schedule
+     - write ones to commit: 0 rate, 1 phase step, 2 PPS, 3 epoch schedule. The strobe reaches the time base in the
+       first cycle of the write's response, with the shadow values of that cycle.
    * - 0x108
      - ``TIME_RATE``
      - RW
@@ -120,7 +125,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``TIME_CAPTURE``
      - WO
      -
-     - any write latches the time base into ``TIME_NOW``
+     - any write latches the time base of the cycle before its response into ``TIME_NOW``
    * - 0x11C, 0x120, 0x124
      - ``TIME_NOW_FRAC``, ``_LO``, ``_HI``
      - ROV
@@ -190,7 +195,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``EPOCH_PERIOD``
      - RW
      - 0
-     - shadow epoch period in samples
+     - shadow epoch period in samples, not checked (interface chapter, section Measurement epochs)
    * - 0x21C
      - ``EPOCH_BAND1_OFFSET``
      - RW
@@ -220,7 +225,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``RING_RD_PTR(r)``
      - RW
      - 0
-     - host read offset, bits 5:0 read zero
+     - host read offset, bits 5:0 read zero. Any value is taken, and the master uses it modulo the ring size.
    * - 0x314
      - ``RING_WR_PTR(r)``
      - ROV
@@ -241,7 +246,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``CMD_CTRL``
      - RW
      - 0
-     - 6:0 channel, 8 set carrier step, 9 set code step, 10 set mode, 13:12 mode, 31:16 tag
+     - 6:0 channel, 8 set carrier step, 9 set code step, 10 set mode, 13:12 mode (as ``CH_MODE``), 31:16 tag
    * - 0x404, 0x408
      - ``CMD_INDEX_LO``, ``_HI``
      - RW
@@ -555,7 +560,8 @@ it. A start or stop commit also flushes the channel's commands in the command qu
      - ``CH_MODE``
      - RW
      - 0
-     - 1:0 mode (0 scalar, 1 vector, 2 hybrid), 15:8 code periods per integration
+     - 1:0 mode (0 scalar, 1 vector, 2 hybrid, 3 read back and recorded as 3 and run as vector), 15:8 code
+       periods per integration
    * - 0x22C
      - ``CH_FIRST_DUMP``
      - RW
