@@ -163,7 +163,7 @@ Modes
 
 * Scalar: the loop engine owns ``Cc`` and ``Ck``.
 * Hybrid: the loop engine owns ``Cc``. ``Ck`` is held at zero.
-* Vector: ``Cc`` and ``Ck`` are held at zero. Loop updates for the channel are ignored, and the host sets ``Bc`` and
+* Vector (and the reserved code 3): ``Cc`` and ``Ck`` are held at zero. Loop updates for the channel are ignored, and the host sets ``Bc`` and
   ``Bk`` through commands.
 
 A mode change at sample n zeroes the corrections that the new mode does not give to the loop, from n on. The

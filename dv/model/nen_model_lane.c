@@ -279,10 +279,13 @@ int nen_chan_epoch(nen_chan_t *ch, const nen_epoch_t *epoch) {
   return 0;
 }
 
+/* The reserved mode code 3 runs as vector. */
+static int closes_loop(unsigned mode) { return mode == NEN_MODE_SCALAR || mode == NEN_MODE_HYBRID; }
+
 static void set_mode(nen_chan_t *ch, unsigned mode) {
   nen_chan_state_t *s = &ch->s;
   s->mode = mode;
-  if (mode == NEN_MODE_VECTOR) {
+  if (!closes_loop(mode)) {
     s->Cc = 0;
     s->Ck = 0;
   } else if (mode == NEN_MODE_HYBRID) {
@@ -350,7 +353,7 @@ int nen_chan_events(nen_chan_t *ch, nen_dump_t *dump) {
   memset(s->acc, 0, sizeof(s->acc));
   memset(&s->G, 0, sizeof(s->G));
   s->D += s->N;
-  if (s->mode != NEN_MODE_VECTOR) {
+  if (closes_loop(s->mode)) {
     ch->waiting = 1;
     if (ch->window > 6) ch->window = 6;
   }
@@ -362,7 +365,7 @@ int nen_chan_update(nen_chan_t *ch, unsigned generation, int32_t carr_correction
   nen_chan_state_t *s = &ch->s;
   if (!ch->enabled || (generation & 0xff) != ch->generation) return 0;
   ch->waiting = 0;
-  if (s->mode == NEN_MODE_VECTOR) return 0;
+  if (!closes_loop(s->mode)) return 0;
   s->Cc = carr_correction;
   if (s->mode == NEN_MODE_SCALAR) s->Ck = sign_extend((uint64_t)code_correction, 48);
   return 1;
