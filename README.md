@@ -169,6 +169,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
 - Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, and FFT sizes other than 2,048. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, and `top_reset` takes the first index after a band release from `FE_DROPPED`.
+- An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
