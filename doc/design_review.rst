@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan
-added cases P1 to P5, and changes to the architecture during the design added A1 to A10. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
+added cases P1 to P5, and changes to the architecture during the design added A1 to A12. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
 row whose test does not exist yet says so.
 
 .. list-table::
@@ -220,3 +220,21 @@ row whose test does not exist yet says so.
      - The run sets each channel's noise tap with the null search that the model chain already used, and prints it.
      - ``top_lock`` (taps printed: PRN 1 at 4 chips, PRNs 2 and 3 at 2, PRNs 4 and 5 at 3) and
        ``make top-lock-long``.
+   * - A11
+     - high
+     - A channel started or commanded with the reserved mode code 3 stopped at its first dump to wait for a loop
+       update, which the loop engine never sends for that code, so the channel produced no further dump until a
+       commit or band reset.
+     - The lane, like the loop engine and the loop chapter, runs code 3 as vector: it neither waits nor takes
+       corrections. The lane model follows the same rule.
+     - ``lane_unit`` (a context started in code 3 and one switched to it by a command, both dumping to the end of the
+       run against the reference).
+   * - A12
+     - medium
+     - The code RAM took write flag and write data from whichever port won arbitration, although only the host port
+       writes. The 64-bit write-data multiplexer fed every port's inputs straight into the access registers, and a unit
+       layout needed hold buffers on all 624 of those input bits.
+     - Write flag and data come from the host port alone, the access registers load only on a grant, and the
+       ``ReadOnly`` assertion still rejects a write from any other port.
+     - ``code_ram``, ``code_fill`` and ``common_slice_code`` (unchanged check counts), every top-level scenario, and
+       ``make pnr BLOCK=nen_code_ram``, which still misses hold for the reasons given in the synthesis chapter.
