@@ -57,7 +57,7 @@ $(BUILD)/lint/format.ok: FORCE
 # TESTS
 # The first test of the shared top-level bench goes first, so its long build overlaps the unit
 # tests, and its other tests go last, so none holds a job slot waiting for that build.
-top_tests = $(patsubst dv/tb/%/tb.f,%,$(shell grep -l 'dv/tb/top_env/top.f' $(wildcard $(patsubst %,dv/tb/%/tb.f,$(T)))))
+top_tests = $(shell dv/run_tests.sh top $(T))
 test_order = $(firstword $(top_tests)) $(filter-out $(top_tests),$(T)) $(wordlist 2,$(words $(top_tests)),$(top_tests))
 
 test:
@@ -240,10 +240,8 @@ gate-track: gate-netlist
 	  echo "+define+NEN_GATE"; echo "-f rtl/common/sim/macros.f"; echo "dv/gate/nen_top.sv"; \
 	  echo "$(GATE_DIR)/nen_top_netlist.v"; echo "-f $(GATE_DIR)/cells.f"; } > $(GATE_DIR)/top.f
 	@echo "gate build of the shared top-level bench"
-	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  --x-initial unique --x-assign unique -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) \
-	  -MAKEFLAGS OPT_FAST=-O1 -Mdir $(GATE_DIR)/track -o Vtb_top --top-module tb_top \
-	  -f $(GATE_DIR)/top.f > $(GATE_DIR)/track.build.log 2>&1 || \
+	@dv/run_tests.sh build tb_top $(GATE_DIR)/top.f $(GATE_DIR)/track --top-module tb_top \
+	  -Wno-lint -Wno-style -Wno-SPECIFYIGN > $(GATE_DIR)/track.build.log 2>&1 || \
 	  { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
 	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=50ms \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/track.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/track.log; \
@@ -253,10 +251,8 @@ gate-track: gate-netlist
 gate-rtl:
 	@mkdir -p $(GATE_DIR)
 	@{ cat dv/tb/top_env/top.f; echo "+define+NEN_GATE"; } > $(GATE_DIR)/rtl.f
-	@verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -O2 \
-	  --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -MAKEFLAGS OPT_FAST=-O1 -Mdir $(GATE_DIR)/rtl \
-	  -o Vtb_top --top-module tb_top -f $(GATE_DIR)/rtl.f > $(GATE_DIR)/rtl.build.log 2>&1 || \
-	  { tail -n 20 $(GATE_DIR)/rtl.build.log; exit 1; }
+	@dv/run_tests.sh build tb_top $(GATE_DIR)/rtl.f $(GATE_DIR)/rtl --top-module tb_top \
+	  > $(GATE_DIR)/rtl.build.log 2>&1 || { tail -n 20 $(GATE_DIR)/rtl.build.log; exit 1; }
 	@$(GATE_DIR)/rtl/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=50ms \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/rtl.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/rtl.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/rtl.log
@@ -286,17 +282,16 @@ acq-trials:
 
 # Top-level runs far past the CI time aim. make test runs the same configurations over a short
 # slice. The long runs build the bench again at -Os in LONG_DIR, once for every test that shares
-# it (dv/run_tests.sh build NAME gives the build's name). top-50ms runs band 0 at +100 ppm with
+# it (dv/run_tests.sh name NAME gives the build's name). top-50ms runs band 0 at +100 ppm with
 # band 1 at -100 ppm and at +100 ppm side by side for LONG_MS milliseconds; top-r1 runs R1_MS
 # milliseconds of the all-channel update latency measurement.
 LONG_MS ?= 50
 R1_MS ?= 20
 LONG_DIR = $(BUILD)/long
 
-long_name = $(shell dv/run_tests.sh build $(1))
-long_build = verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-  -O2 --timescale 1ns/1ps --build-jobs $(BUILD_JOBS) -Mdir $(LONG_DIR)/$(call long_name,$(1)) \
-  -o V$(call long_name,$(1)) -f dv/tb/$(1)/tb.f > $(LONG_DIR)/$(call long_name,$(1)).build.log 2>&1 || \
+long_name = $(shell dv/run_tests.sh name $(1))
+long_build = OPT_FAST=-Os dv/run_tests.sh build $(call long_name,$(1)) dv/tb/$(1)/tb.f \
+  $(LONG_DIR)/$(call long_name,$(1)) > $(LONG_DIR)/$(call long_name,$(1)).build.log 2>&1 || \
   { tail -n 20 $(LONG_DIR)/$(call long_name,$(1)).build.log; exit 1; }
 long_run = $(LONG_DIR)/$(call long_name,$(1))/V$(call long_name,$(1)) +verilator+rand+reset+2 +verilator+seed+1 \
   $(strip $(file < dv/tb/$(1)/plusargs))

@@ -7,6 +7,9 @@ limit=${TEST_TIMEOUT:-1800}
 build_jobs=${BUILD_JOBS:-2}
 top_build_jobs=${TOP_BUILD_JOBS:-$build_jobs}  # the shared top-level build, the longest of a run
 verilator=${VERILATOR:-verilator}
+# -O1 instead of the default -Os nearly halves the C++ compile of a top-level build and costs about
+# a tenth in run time.
+opt_fast=${OPT_FAST:--O1}
 # Tests build with line, branch and cover-point coverage and write <name>.dat beside the log, so make
 # coverage needs no builds of its own. COVERAGE=0 builds without.
 coverage=${COVERAGE:-1}
@@ -38,6 +41,24 @@ build_name() {
   echo "$1"
 }
 
+# Tests on the shared top-level bench
+top_tests() {
+  local name
+  for name in "$@"; do
+    [[ -f dv/tb/$name/tb.f ]] && grep -q 'dv/tb/top_env/top.f' "dv/tb/$name/tb.f" && echo "$name"
+  done
+  return 0
+}
+
+# Verilator build of an argument file into a folder, binary V<name>
+verilate() {
+  local jobs=$1 name=$2 file=$3 dir=$4
+  shift 4
+  "$verilator" --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -O2 \
+    --timescale 1ns/1ps --build-jobs "$jobs" -MAKEFLAGS OPT_FAST="$opt_fast" -Mdir "$dir" -o "V$name" \
+    "$@" -f "$file"
+}
+
 run_one() {
   local name=$1 dir=dv/tb/$1 log=$build/$1.log result=$build/$1.result
   local status start model jobs plusargs=() coverage_args=() data_args=()
@@ -52,18 +73,15 @@ run_one() {
     if [[ -f $dir/tb.f ]]; then
       model=$(build_name "$name")
       jobs=$build_jobs
-      grep -q 'dv/tb/top_env/top.f' "dv/tb/$model/tb.f" && jobs=$top_build_jobs
+      [[ -n $(top_tests "$model") ]] && jobs=$top_build_jobs
       [[ -f $dir/plusargs ]] && read -r -d '' -a plusargs <"$dir/plusargs"
       echo "build $model ${plusargs[*]}"
 
       # The lock holds back the other tests of a shared build until it is made. They then
       # run Verilator again, which finds its output up to date and returns at once.
-      # -O1 instead of the default -Os nearly halves the C++ compile of a top-level build and
-      # costs about a tenth in run time.
-      flock "$build/$model.lock" "$verilator" --binary --timing --assert -Wall -Wno-fatal \
-        --x-initial unique --x-assign unique -O2 --timescale 1ns/1ps \
-        --build-jobs "$jobs" -MAKEFLAGS OPT_FAST=-O1 -Mdir "$build/$model" -o "V$model" \
-        "${coverage_args[@]}" -f "dv/tb/$model/tb.f" || exit 10
+      {
+        flock 9 && verilate "$jobs" "$model" "dv/tb/$model/tb.f" "$build/$model" "${coverage_args[@]}"
+      } 9>"$build/$model.lock" || exit 10
       timeout "$limit" "$build/$model/V$model" +verilator+rand+reset+2 +verilator+seed+"$seed" \
         "${plusargs[@]}" "${data_args[@]}"
     elif [[ -f $dir/test.py ]]; then
@@ -109,9 +127,17 @@ summary() {
   ((failed == 0 && passed + known > 0))
 }
 
+usage() {
+  echo "usage: $0 run NAME | summary NAME... | name NAME | top NAME... |" \
+    "build NAME FILE DIR [VERILATOR ARG...]" >&2
+  exit 2
+}
+
 case ${1:-} in
   run) run_one "$2" ;;
   summary) shift; summary "$@" ;;
-  build) build_name "$2" ;;
-  *) echo "usage: $0 run NAME | summary NAME... | build NAME" >&2; exit 2 ;;
+  name) build_name "$2" ;;
+  top) shift; top_tests "$@" ;;
+  build) (($# >= 4)) || usage; shift; verilate "$build_jobs" "$@" ;;
+  *) usage ;;
 esac
