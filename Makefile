@@ -236,7 +236,7 @@ gate-netlist: check-flow
 	@test $$(wc -l < $(GATE_DIR)/cells.f) -ge 6 || { echo "no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
 
 gate-track: gate-netlist
-	@{ sed 's|^-f rtl/nen_top.f$$|rtl/nen_pkg.sv|' dv/tb/top_env/top.f; \
+	@{ sed -e 's|^-f rtl/nen_top.f$$|-f rtl/nen_regs.f|' -e '\|^-f dv/cover/|d' -e '\|^dv/cover/|d' dv/tb/top_env/top.f; \
 	  echo "+define+NEN_GATE"; echo "-f rtl/common/sim/macros.f"; echo "dv/gate/nen_top.sv"; \
 	  echo "$(GATE_DIR)/nen_top_netlist.v"; echo "-f $(GATE_DIR)/cells.f"; } > $(GATE_DIR)/top.f
 	@echo "gate build of the shared top-level bench"
@@ -261,7 +261,7 @@ gate-reset: gate-netlist
 	@verilator --binary -Wno-fatal -Wno-lint -Wno-style -Mdir $(GATE_DIR)/fields \
 	  --top-module gate_fields rtl/nen_pkg.sv dv/gate/gate_fields.sv > $(GATE_DIR)/fields.log 2>&1 || \
 	  { tail -n 20 $(GATE_DIR)/fields.log; exit 1; }
-	@$(GATE_DIR)/fields/Vgate_fields | grep '^`define' > $(GATE_DIR)/gate_fields.vh
+	@set -o pipefail; $(GATE_DIR)/fields/Vgate_fields | grep '^`define' > $(GATE_DIR)/gate_fields.vh
 	@echo "gate reset from X in Icarus"
 	@iverilog -g2012 -I $(GATE_DIR) -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
 	  $(GATE_DIR)/nen_top_netlist.v $$(sed 's|^|$(CURDIR)/|' rtl/common/sim/macros.f) \

@@ -11,6 +11,10 @@ module gate_fields;
     axil_rsp_t axil_rsp;
     axi_req_t  axi_req;
 
+    // A field above bit 255 would read as bit 0.
+    if ($bits(axil_rsp_t) > 256 || $bits(axi_req_t) > 256)
+      $fatal(1, "port struct wider than 256 bits");
+
     // WIDTHS
     $display("`define GATE_AXIL_REQ_BITS %0d", $bits(axil_req_t));
     $display("`define GATE_AXIL_RSP_BITS %0d", $bits(axil_rsp_t));

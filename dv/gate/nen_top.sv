@@ -46,9 +46,19 @@ module nen_top
       .irq_o        (irq_o)
   );
 
+  // FRONT-END NETS OF THE RTL TOP
+  // The epoch scenario's monitor reads these two nets, which synthesis renames. They are left
+  // unknown, and that scenario is refused below.
+  logic       [Bands-1:0] fe_valid = 'x;
+  fe_sample_t [Bands-1:0] fe_sample = 'x;
+
+  string                  scenario;
+
   // The netlist holds one configuration only, so a bench built for another one stops here.
   initial begin
     if (CFG != NEN_CFG_SMALL) $fatal(1, "the netlist was synthesized with NEN_CFG_SMALL");
+    if ($value$plusargs("scenario=%s", scenario) && scenario == "epoch")
+      $fatal(1, "the epoch scenario probes front-end nets that the netlist does not keep");
   end
 
 endmodule
