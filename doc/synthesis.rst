@@ -539,17 +539,55 @@ to ``NEN_CFG_SMALL``. The PDK's cell models (``*RVT*.v`` and ``empty.v``) are re
 are the simulation models in ``rtl/common/sim``. Two runs make up the target:
 
 * ``gate-track`` runs the 50ms scenario of the shared bench in Verilator for ``GATE_MS`` milliseconds (2 by default),
-  which tracks C/A channels on both bands from the IF generator and compares every dump record in host memory with
-  the C model, bit for bit.
+  which tracks C/A channels on both bands from the IF generator and compares every dump record that the netlist's
+  AXI4 master writes into host memory with the C model, bit for bit. The scenario also fails on a dropped record, a
+  stale loop dump, a band event, a channel with too few dumps or two dumps not one integration apart.
 * ``gate-reset`` starts the netlist from X in Icarus (``dv/gate/tb_gate_reset.sv``) with the core and sample resets
   low for 40 core cycles, and then requires ``pps_o``, ``irq_o``, the AXI4-Lite ready and valid outputs and the AXI4
-  master's valid and ready outputs to be known in each of the 1,000 core cycles after reset. The bit positions of
-  those fields are printed from ``nen_pkg`` by ``dv/gate/gate_fields.sv``, because Icarus does not read the package.
+  master's valid and ready outputs (15 bits) to be known in each of the 1,000 core cycles after reset. The bit
+  positions of those fields are printed from ``nen_pkg`` by ``dv/gate/gate_fields.sv``, because Icarus does not read
+  the package. Flops without a reset start at X in the cell models, and every input other than the clocks and resets
+  is held at zero.
 
-The bench's side of this is the configuration switch and the channel count taken from the configuration. At
-``NEN_CFG_SMALL`` the 50ms scenario runs four C/A channels (two per band) in the three modes. ``make gate-rtl`` runs
-the same scenario on the RTL at that configuration as the reference for ``gate-track``. It passed for 2 ms with 7 dump
-records bit-exact against the C model and none dropped, in 854,934 core cycles and 42 s of processor time.
+The gate build keeps the parts of the shared bench that do not touch the DUT. The register checks of the
+``regs_map`` scenario instantiate ``nen_regs`` and ``nen_regs_chan`` on their own, so those come from
+``rtl/nen_regs.f``. The cover points bound into ``nen_top`` and ``nen_acq`` are left out, because they probe RTL
+hierarchy. The epoch scenario's monitor reads two front-end nets of the RTL top that synthesis renames, so the
+wrapper declares them unknown and stops a run of that scenario.
+
+``make gate-rtl`` runs the same scenario on the RTL at ``NEN_CFG_SMALL`` as the reference for ``gate-track``. At
+that configuration the 50ms scenario runs four C/A channels (two per band) in the three modes.
+
+.. list-table:: Gate-level runs at ``NEN_CFG_SMALL``
+   :header-rows: 1
+
+   * - run
+     - result
+     - target
+   * - reduced synthesis of ``nen_top``
+     - 908,102 cells, of which 137,408 flops, and 132 macros, 235,933 um2. Setup slack at WC +351.5 ps,
+       hold at BC -1.9 ps (not judged before the clock tree)
+     - ``make gate-netlist``
+   * - its run time and memory, ``NUM_CORES=1`` on one processor of a loaded machine
+     - 57 min (3,407 s), of which Yosys 54 min and its ABC mapping 36 min. Peak 4.4 GB (Yosys 3.1 GB with ABC
+       1.25 GB beside it), then 3.5 GB in the OpenSTA timing step
+     - ``make gate-netlist``
+   * - the 50ms scenario on the RTL, 2 ms
+     - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 51 s of processor time
+     - ``make gate-rtl``
+   * - the 50ms scenario on the netlist, 2 ms
+     - not run, see below
+     - ``make gate-track``
+   * - the netlist from X through reset in Icarus
+     - PASS: the 15 control outputs are 0 in reset and known in each of the 1,000 core cycles after it. Compile
+       2 min at 9.8 GB, simulation of 1,040 core cycles 12 min at 3.6 GB
+     - ``make gate-reset``
+
+The reduced netlist still needs a large machine. Verilator had reached 9.4 GB on the ``gate-track`` build while
+still elaborating, before it stopped on the bench's RTL references that the gate build now avoids, and the machine's
+available memory had fallen to 1.4 GB. The whole build needs more than that, so it was not tried again on the
+shared machine. A first synthesis, beside the ``gate-rtl`` build and the other jobs, was stopped after 17 minutes when
+the machine's available memory fell below 3 GB.
 
 The RTL elaborates at ``NEN_CFG_SMALL`` in slang, Yosys and Verilator. With 32 channels or fewer the lock registers
 hold a single map word, and Verilator runs out of memory on a variable part-select that writes it, so the lock
@@ -566,6 +604,7 @@ Runs not made:
   the flow's buffer limit after 1,547 buffers with -92.5 ps left. A register or a little logic between the port and
   that flop, or an input minimum delay that includes the clock latency of the driving block, is the likely fix. It has
   not been tried.
-* ``make gate``. Its synthesis of the top at ``NEN_CFG_SMALL`` was stopped twice when the machine ran out of memory,
-  once after 2 hours (in the technology mapping) and once after 22 minutes, so no netlist exists and neither
-  gate-level run has been made. The full-size ``make synth`` of ``nen_top`` was not run again either.
+* ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
+  Verilator build does not fit beside the other jobs of the shared machine (see above), so the netlist has not run
+  the 50ms scenario and has not been compared with the RTL. The full-size ``make synth`` of ``nen_top`` was not run
+  again either.
