@@ -221,7 +221,7 @@ GATE_MS ?= 2
 
 .PHONY: gate gate-netlist gate-track gate-reset gate-rtl
 
-gate: gate-track gate-reset
+gate: gate-reset gate-track
 
 gate-netlist: check-flow
 	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth SYNTH_BLOCKS=nen_top CFG=NEN_CFG_SMALL \
