@@ -20,6 +20,10 @@ module gate_fields;
   end
 
   initial begin
+    // A field above bit 255 would read as bit 0.
+    if ($bits(axil_rsp_t) > 256 || $bits(axi_req_t) > 256)
+      $fatal(1, "port struct wider than 256 bits");
+
     // WIDTHS
     define("AXIL_REQ_BITS", $bits(axil_req_t));
     define("AXIL_RSP_BITS", $bits(axil_rsp_t));
