@@ -147,7 +147,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | line and branch coverage of `rtl/` by 48 of the 49 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,418 line points, 99.1% of 1,738 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
-| the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped | | `make gate-rtl` |
+| the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped, 256 checks | | `make gate-rtl` |
+| `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 908,102 cells (132 macros), +351.5 ps (57 min at `NUM_CORES=1`, peak 4.4 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
+| that netlist from X through reset in Icarus | the 15 control outputs known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
@@ -173,7 +175,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
-- `make gate` has no netlist yet. The reduced `nen_top` synthesis (about 4 GB for about two hours) was stopped twice when the machine ran out of memory, so the gate-level benches have been run only against stub netlists. `make gate-rtl`, the same scenario on the RTL at `NEN_CFG_SMALL`, passes.
+- `make gate-track` has not run: the Verilator build of the reduced `nen_top` netlist (908,102 cells) reached 9.4 GB while still elaborating and does not fit beside the other jobs of the shared machine, so the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, and `make gate-rtl` passes.
 - The full-size `make synth` of `nen_top` was not run on the current sources.
 - Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
 - The fakeregfile macro enables are taken as active high.
