@@ -129,22 +129,22 @@ Faults
    "m004","dma","rtl/dma/nen_dma_cmdq.sv","92","flush_pending_q <= '0;","flush_pending_q <= '1;","dma_cmdq"
    "m005","dma","rtl/dma/nen_dma_cmdq.sv","494","nonempty_q[chan_q] <= (entry_q.head != entry_q.tail);","nonempty_q[chan_q] <= (entry_q.head == entry_q.tail);","dma_cmdq"
    "m006","dma","rtl/dma/nen_dma_cmdq.sv","595","slots_q[c] <= '0;","slots_q[c] <= '1;","dma_cmdq"
-   "m007","dma","rtl/dma/nen_dma_rings.sv","265","cand_len_q[r]      <= '0;","cand_len_q[r]      <= '1;","dma_rings"
-   "m008","dma","rtl/dma/nen_dma_rings.sv","560","wr_ptr_q[r] <= (wr_ptr_q[r] + publish_bytes) & mask[r];","wr_ptr_q[r] <= (wr_ptr_q[r - 1] + publish_bytes) & mask[r];","dma_rings"
+   "m007","dma","rtl/dma/nen_dma_rings.sv","273","cand_len_q[r]      <= '0;","cand_len_q[r]      <= '1;","dma_rings"
+   "m008","dma","rtl/dma/nen_dma_rings.sv","568","wr_ptr_q[r] <= (wr_ptr_q[r] + publish_bytes) & mask[r];","wr_ptr_q[r] <= (wr_ptr_q[r - 1] + publish_bytes) & mask[r];","dma_rings"
    "m009","fe","rtl/fe/nen_fe_dc.sv","39","blank_hold_q      <= '0;","blank_hold_q      <= '1;","fe_dsp"
    "m010","fe","rtl/fe/nen_fe_notch.sv","91","end else if (in_valid_i && in_token_i.cfg_load) begin","end else if (in_valid_i || in_token_i.cfg_load) begin","fe_dsp"
    "m011","fe","rtl/fe/nen_fe_notch.sv","285","if (stage_q[5] && process_q[5]) pending_q[1] <= increment;","if (stage_q[5] || process_q[5]) pending_q[1] <= increment;","fe_dsp"
    "m012","fe","rtl/fe/nen_fe_notch.sv","360","if (process_q[3]) begin","if (process_q[3 + 1]) begin","fe_dsp"
    "m013","fe","rtl/fe/nen_fe_requant.sv","83","sample_q   <= zero_q ? '0 : '{q: round_saturate(scaled_q[1]), i: round_saturate(scaled_q[0])};","sample_q   <= zero_q ? '1 : '{q: round_saturate(scaled_q[1]), i: round_saturate(scaled_q[0])};","fe_dsp"
    "m014","fe","rtl/fe/nen_fe_seq.sv","118","if (!issue) state_q <= restart ? StateDrain : StateFill;","if (issue) state_q <= restart ? StateDrain : StateFill;","fe_reset"
-   "m015","lane","rtl/lane/nen_chctx.sv","357","assign final_take = final_valid_i && wb_final_ready;","assign final_take = final_valid_i || wb_final_ready;","lane"
-   "m016","lane","rtl/lane/nen_chctx.sv","617","end else if (close_alive && wb_close.wait_update) begin","end else if (close_alive || wb_close.wait_update) begin","lane"
+   "m015","lane","rtl/lane/nen_chctx.sv","379","assign final_take = final_valid_i && wb_final_ready;","assign final_take = final_valid_i || wb_final_ready;","lane"
+   "m016","lane","rtl/lane/nen_chctx.sv","639","end else if (close_alive && wb_close.wait_update) begin","end else if (close_alive || wb_close.wait_update) begin","lane"
    "m017","lane","rtl/lane/nen_chctx_status.sv","60","stage_count_q <= '0;","stage_count_q <= '1;","lane"
    "m018","lane","rtl/lane/nen_chctx_wb.sv","165","work_q.state.count   <= work_q.state.count - WindowCountWidth'(drop);","work_q.state.count   <= work_q.state.count + WindowCountWidth'(drop);","lane"
    "m019","lane","rtl/lane/nen_corr.sv","157","assign code_clamped = code_sum_q[StepSumWidth-1] ? '0 :","assign code_clamped = code_sum_q[StepSumWidth-1] ? '1 :","lane"
    "m020","lane","rtl/lane/nen_corr.sv","158","(code_sum_q > StepLimit) ? CodeFracWidth'(StepLimit) : CodeFracWidth'(code_sum_q);","(code_sum_q >= StepLimit) ? CodeFracWidth'(StepLimit) : CodeFracWidth'(code_sum_q);","lane"
    "m021","lane","rtl/lane/nen_corr.sv","313","slot_q.epoch_a <= bank_q.epoch_valid &&","slot_q.epoch_a <= bank_q.epoch_valid ||","lane"
-   "m022","lane","rtl/lane/nen_corr_track.sv","283","tap_valid_q <= sample_slot && !load_i && (valid_a || dump);","tap_valid_q <= sample_slot || !load_i && (valid_a || dump);","lane"
+   "m022","lane","rtl/lane/nen_corr_track.sv","284","tap_valid_q <= sample_slot && !load_i && (valid_a || dump);","tap_valid_q <= sample_slot || !load_i && (valid_a || dump);","lane"
    "m023","lane","rtl/lane/nen_lane_sched.sv","217","assign request_resume = (load && any_resume) ? oldest : '0;","assign request_resume = (load || any_resume) ? oldest : '0;","sched_unit"
    "m024","loop","rtl/loop/nen_loop.sv","359","stale_valid_q  <= token[OffWriteBack] && !generation_ok_q;","stale_valid_q  <= token[OffWriteBack + 1] && !generation_ok_q;","loop_unit"
    "m025","regs","rtl/regs/nen_regs_axil.sv","127","axil_rsp_o.r_valid  = (state_q == SlaveReadResponse);","axil_rsp_o.r_valid  = (state_q != SlaveReadResponse);","regs_system"
