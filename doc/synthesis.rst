@@ -615,6 +615,37 @@ BC, and the setup into them +243.0 ps at WC (from ``req_valid_i[6]`` through the
 more read-data stage to keep ``CodeRamReadLatency``, and ASAP7 has no falling-edge flop with an asynchronous reset,
 so the reset access registers would take an inverted clock. It has not been made.
 
+The first layouts of ``nen_regs_chan`` and ``nen_epoch`` stop in the same place for the first of those reasons. Both
+are mostly registers loaded straight from their inputs, and hold repair after clock tree synthesis reaches the
+buffer limit:
+
+.. list-table:: Layouts stopped in clock tree synthesis (``make pnr BLOCK=<unit>``, first attempt)
+   :header-rows: 1
+
+   * - block
+     - hold endpoints before repair
+     - worst hold before repair
+     - buffers at the limit
+     - worst hold left
+     - endpoint
+   * - ``nen_regs_chan``
+     - 3,421
+     - -233.2 ps
+     - 6,978
+     - -123.9 ps
+     - front-end snapshot register of band 0
+   * - ``nen_epoch``
+     - 2,127
+     - -290.7 ps
+     - 5,888
+     - -183.2 ps
+     - ``ring_running_q``
+
+Every block whose inputs run straight into registers will miss the same way while its port budgets count from the
+ideal clock at the port. In the assembled block the register at the far end of a port sits on the same balanced
+clock tree, so the budget should count from the clock as it reaches the block's registers. That changes the one
+constraint file for every block, so the routed blocks above would be laid out again with it.
+
 Gate-level checks
 -----------------
 

@@ -153,7 +153,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs`, `nen_dump_merge` and `nen_code` are routed with no miss, and `nen_code_ram` misses hold. The other units have not been laid out.
+Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs`, `nen_dump_merge` and `nen_code` are routed with no miss, and `nen_code_ram`, `nen_regs_chan` and `nen_epoch` miss hold in clock tree synthesis. The other units have not been laid out.
 
 ## Known issues
 
@@ -168,6 +168,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `make test` takes 10 minutes 13 seconds on eight processors, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 49 minutes on two processors (`.ci/run` 69 minutes, within the 120-minute limit).
+- The first layouts of `nen_regs_chan` and `nen_epoch` stop in clock tree synthesis on hold (`make pnr BLOCK=nen_regs_chan`, `make pnr BLOCK=nen_epoch`): their inputs run straight into registers, the port budgets count from the ideal clock while the registers see 200 to 400 ps of insertion delay, and hold repair reaches the flow's buffer limit with -123.9 ps and -183.2 ps left. The synthesis chapter gives the cause and the constraint change it calls for.
 - The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
 - Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, and FFT sizes other than 2,048. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, and `top_reset` takes the first index after a band release from `FE_DROPPED`.
