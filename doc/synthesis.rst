@@ -716,7 +716,7 @@ the third epoch word (``0x98``) does not read as the first.
 Runs not made:
 
 * ``make pnr`` of the blocks in the layout table that have no routed figure above (all but ``nen_time``,
-  ``nen_regs``, ``nen_dump_merge``, ``nen_code`` and the stopped ``nen_code_ram``). The ``nen_fe`` layout above
+  ``nen_regs``, ``nen_dump_merge``, ``nen_code`` and the stopped ``nen_code_ram``, ``nen_regs_chan`` and ``nen_epoch``). The ``nen_fe`` layout above
   predates the normalized notch.
 * ``make synth`` of ``nen_acq`` at ``NEN_CFG_SMALL``.
 * ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
