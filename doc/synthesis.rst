@@ -104,33 +104,32 @@ path of the clock, in picoseconds.
    * - figure
      - value
    * - cells
-     - 1,452,013
+     - 1,477,002
    * - macros
      - 156 (19 ``fakeram7_256x256``, 78 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 25 ``fakeregfile_128x64``,
        20 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
    * - flops
-     - 219,761
+     - 223,801
    * - area
-     - 331,233 um2
+     - 334,445 um2
    * - ``clk_i`` setup, WC
-     - 147.5
+     - 81.4
    * - ``clk_i`` hold, BC
      - -1.9
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` setup, WC
      - 16,631.2 each
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` hold, BC
      - 30.8 each
-   * - run time with ``NUM_CORES=2`` on a shared machine
-     - 166 min (technology mapping in ABC 92 min)
+   * - run time with ``NUM_CORES=1`` on one processor of a shared machine
+     - 83 min (Yosys 77 min, peak memory 5.6 GB)
 
-The run took every unit, the acquisition, lock and epoch units included, as the sources stood before four later
-changes: the front-end sequencer's overflow fills through a delay line, the epoch gatherer's offer hold, the
-acquisition replica scaling and the two register-block masks. From reading them we expect each to change the cell
-count by a few hundred cells at most, and none touches the worst path below, but they have not been synthesized. Before the acquisition, lock and epoch units were wired in, the full design was
-807,179 cells with 43 macros and +371.2 ps.
+The run took every unit on the current sources. Before the acquisition, lock and epoch units were wired in, the full
+design was 807,179 cells with 43 macros and +371.2 ps.
 
-The worst setup path of the full design runs inside the lock unit, from its ``write_valid_q`` register to bit 209 of
-the state word it writes back (``u_lock.u_core.write_state_q``). The only unconstrained endpoints
+The worst setup path of the full design runs inside the lock unit, from its ``write_valid_q`` register through the
+forwarding compare of the channel just written to the result word it writes back (``u_lock.u_core.write_result_q``),
+about 30 cells deep. The worst hold figure at BC is the data input of a ring macro, which the flow does not judge
+before the clock tree. The only unconstrained endpoints
 are the first stages of the event synchronizers, left so on purpose by the false path on ``event_i``.
 
 .. list-table:: Unit builds (``make synth SYNTH_BLOCKS=<unit>``)

@@ -137,7 +137,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis: cells, setup slack at WC | 1,452,013 cells (156 macros), +147.5 ps | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis: cells, setup slack at WC | 1,477,002 cells (156 macros, 223,801 flops), +81.4 ps | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed, before the notch change: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_time` and `nen_regs` routed: setup slack at WC, hold slack at BC, unrouted nets, DRC | +958.3 and +1,299.3 ps, +20.0 and +17.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time`, `make pnr BLOCK=nen_regs` |
 | `nen_dump_merge` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,038.0 ps, +6.0 and +14.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_dump_merge` |
@@ -162,7 +162,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain, each signal alone in its band. With other C/A signals in the band the estimate is the effective C/N0 of the lock chapter: for the chain's ten signals in one band it lies 0.52 to 0.76 dB below the set value at 1 ms, and 3.7 to 3.9 dB below at 20 ms for a weak signal a whole number of kHz from a 50 dB-Hz one (computed by `dv/tb/top_lock/chain_interference.py`).
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.63 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
-- The full-design synthesis figures were measured on the sources before the front-end overflow fix, the epoch offer hold, the acquisition replica scaling, the register masks, the second peak in the best bin (about 4,000 more flops in `nen_acq` by a Yosys estimate), the lane's start hold and the lock register map writes. The full design has not been synthesized since.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue at 13.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
@@ -177,7 +176,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
 - `make gate-track` has not run: the Verilator build of the reduced `nen_top` netlist (908,102 cells) reached 9.4 GB while still elaborating and does not fit beside the other jobs of the shared machine, so the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, and `make gate-rtl` passes.
-- The full-size `make synth` of `nen_top` was not run on the current sources.
 - Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
 - The fakeregfile macro enables are taken as active high.
 - In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
