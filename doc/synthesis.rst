@@ -645,6 +645,20 @@ ideal clock at the port. In the assembled block the register at the far end of a
 clock tree, so the budget should count from the clock as it reaches the block's registers. That changes the one
 constraint file for every block, so the routed blocks above would be laid out again with it.
 
+We tried that change on the placed ``nen_regs_chan`` and ``nen_epoch`` by running the flow's clock tree step again
+with the core port delays taken from the clock pin of one of the block's own flops (``set_input_delay`` and
+``set_output_delay`` with ``-reference_pin``, the first edge-triggered register on ``clk_i`` that is not a memory).
+Before the clock tree that pin's ideal arrival is zero, so synthesis and placement see the budgets they see today, and
+after it the pin's propagated arrival at each corner moves the budgets with the tree. Both blocks then had no hold
+violation at WC or BC and hold repair inserted no buffer (worst hold +42.1 and +34.8 ps for ``nen_regs_chan``, +40.5
+and +15.2 ps for ``nen_epoch``, WC and BC, placement parasitics). Input setup gets tighter by the insertion delay,
+which today's budgets let the block borrow, and output setup gets looser by the same amount, to what the budget
+intends. A virtual clock with a clock latency does not serve, because OpenROAD ignores a network latency on it once
+clocks are propagated, and one source latency cannot fit both corners, whose trees differ by 90 to 130 ps. The change
+is not in ``syn/constraint.sdc`` yet, because it moves the budgets of every block and the routed blocks above were
+measured without it. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
+not modelled, as it is not today.
+
 Gate-level checks
 -----------------
 
