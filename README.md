@@ -104,14 +104,14 @@ top-level build `dv/cover/nen_top_coverage.vlt` keeps coverage to `rtl/top`, `rt
 because instrumenting every file more than doubled its C++ compile (2,409 against 863 processor seconds), while a unit
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
-On a clean clone pinned to two processors (`taskset -c 0,1`, an empty build folder and an empty HOME) `.ci/run`
-passed in 69 minutes (4,124 s) against the 120-minute limit: package set-up and `make lint` 1 minute, `make test`
-49 minutes (58 passed, `top_notch_near` listed), `make elab` 1 minute, `make formal-ci` 2 minutes, `make mutants`
-16 minutes and `make coverage` 9 seconds, since it only merges the data of `make test`. That run still built the
-shared top-level bench after the unit tests, before `make test` started it first. On all eight processors of the same
-machine, from a clean clone of the submitted sources, `.ci/run` passed in 16 minutes (932 s): `make test` 10 minutes
-13 seconds (the shared build with its first scenario 329 s), `make elab` 34 seconds, `make formal-ci` 1 minute,
-`make mutants` 3 minutes and `make coverage` 5 seconds.
+On a clean clone of the submitted sources pinned to two processors (`taskset -c 0,1`, an empty build folder and an
+empty HOME) `.ci/run` passed in 60 minutes (3,584 s) against the 120-minute limit: package set-up and `make lint`
+1 minute, `make test` 41 minutes (58 passed, `top_notch_near` listed), `make elab` 1 minute, `make formal-ci`
+3 minutes, `make mutants` 14 minutes and `make coverage` 2 seconds, since it only merges the data of `make test`. The
+other six processors ran layouts and a synthesis at the time. On all eight processors of the same machine, on the
+sources before the last test-bench clean-up and the reserved mode fix, `.ci/run` passed in 16 minutes (932 s):
+`make test` 10 minutes 13 seconds (the shared build with its first scenario 329 s), `make elab` 34 seconds,
+`make formal-ci` 1 minute, `make mutants` 3 minutes and `make coverage` 5 seconds.
 
 ## Measured results
 
@@ -166,7 +166,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue at 13.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `make test` takes 10 minutes 13 seconds on eight processors, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 49 minutes on two processors (`.ci/run` 69 minutes, within the 120-minute limit).
+- `make test` took 10 minutes 13 seconds on eight processors on the sources before the last test-bench clean-up, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 41 minutes on two processors on the submitted sources (`.ci/run` 60 minutes, within the 120-minute limit). The eight-processor run was not repeated on the submitted sources.
 - The first layouts of `nen_regs_chan` and `nen_epoch` stop in clock tree synthesis on hold (`make pnr BLOCK=nen_regs_chan`, `make pnr BLOCK=nen_epoch`): their inputs run straight into registers, the port budgets count from the ideal clock while the registers see 200 to 400 ps of insertion delay, and hold repair reaches the flow's buffer limit with -123.9 ps and -183.2 ps left. The synthesis chapter gives the cause and the constraint change it calls for.
 - The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
 - Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, and FFT sizes other than 2,048. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
