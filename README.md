@@ -41,16 +41,16 @@ one Verilator build. Every unit has its own self-checking tests. Tests that stil
 | --- | --- | --- |
 | `nen_fe` | sample-domain index tagging and FIFO, gap and overflow handling, DC removal, blanking, two power-normalized LMS notches, requantizer, AGC histograms with snapshot | built, tested bit-exact, laid out on ASAP7 (before the notch change) |
 | `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested |
-| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference |
+| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference, `nen_code` laid out on ASAP7, `nen_code_ram` layout misses hold |
 | `nen_lane` (`nen_corr`, `nen_chctx`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, start hold behind epochs bounded and asserted |
-| `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth |
+| `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, `nen_dump_merge` laid out on ASAP7 |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model |
-| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`) |
+| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), `nen_epoch` layout misses hold |
 | `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), job and records bit-exact at the top (`top_acq`) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
-| `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, `nen_regs` laid out on ASAP7 |
+| `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, `nen_regs` laid out on ASAP7, `nen_regs_chan` layout misses hold |
 | `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` |
 
 ## Documents
