@@ -11,7 +11,7 @@ decision leave as records on the acquisition ring (``nen_dma`` record port 2).
 All arithmetic below is two's complement integer and exact unless a width or rounding is stated. ``>>>`` is an
 arithmetic right shift (floor), and ``round16384(v)`` is the nearest integer to v with ties away from zero.
 
-.. code-block:: none
+.. code-block:: text
 
    ring --> capture (mix, resample, requantize) --> snapshot RAM 32K x 4+4 bits
                                                           |
@@ -188,7 +188,7 @@ capture waits until ``published_block >= S``, then starts a stream at block S, w
 
 Per ring sample s = 0, 1, 2 and so on (s = 0 is the first sample of block S), with x_s = (i, q) 4-bit:
 
-.. code-block:: none
+.. code-block:: text
 
    phi_mix    = (s * mix_step) mod 2^32            accumulated from 0
    m_s        = rot(x_s, phi_mix)                   quarter units
@@ -206,7 +206,7 @@ Rotation
 
 The table has 256 entries, with index i = phi[31:24]:
 
-.. code-block:: none
+.. code-block:: text
 
    cw(i) = round(256 cos(2 pi i / 256)),  sw(i) = round(256 sin(2 pi i / 256))     ties away from zero
    wi    = (xi * cw + xq * sw + 32) >>> 6
@@ -225,7 +225,7 @@ The search of a job runs from the snapshot points x[t], t = 0 to T - 1.
    FFT is empty. Its spectrum is scaled and stored in the code spectrum RAM.
 2. The wipe streams every bin b = 0 to bins - 1 back to back, one point per cycle, with no gap between bins:
 
-   .. code-block:: none
+   .. code-block:: text
 
       f_b      = (doppler_start + b * doppler_step) mod 2^32
       phi_b(t) = (t * f_b) mod 2^32                  accumulated from 0 at t = 0 of every bin
@@ -235,7 +235,7 @@ The search of a job runs from the snapshot points x[t], t = 0 to T - 1.
    W = DIF_N(block), the product P[k] = prod(W[k], Cs[k]) and the result y_j = IDIT_N(P).
 4. Coherent group g = 0 to Nnc - 1 sums Ncoh consecutive blocks, and the squared magnitudes of the groups are added:
 
-   .. code-block:: none
+   .. code-block:: text
 
       S_g[n] = sum over j = g Ncoh to g Ncoh + Ncoh - 1 of y_j[n]     20-bit signed per rail
       A_b[n] = sum over g of (S_g.re^2 + S_g.im^2)                    38-bit unsigned
@@ -255,7 +255,7 @@ per advance, for N = 2^10 to 2^13 chosen per job. The rails are 24-bit signed in
 2^22, and no saturation is defined. Additions and subtractions are exact, and the only rounding is at the twiddle
 multiplications:
 
-.. code-block:: none
+.. code-block:: text
 
    R(z * w) = ((z.re w.re - z.im w.im + 2^13) >>> 14,  (z.re w.im + z.im w.re + 2^13) >>> 14)
    c(t) = round16384(16384 cos(2 pi t / 8192)),  s(t) = round16384(16384 sin(2 pi t / 8192)),  t = 0 to 8191
@@ -266,7 +266,7 @@ A twiddle of exponent 0 is (16384, 0), for which R is exact.
 Forward DIF_N takes natural order and delivers bit-reversed order, so output position p of a block carries
 X[bitrev(p)]:
 
-.. code-block:: none
+.. code-block:: text
 
    DIF_1(x)[0] = x[0]
    log2 N odd (radix-2 step):
@@ -280,7 +280,7 @@ X[bitrev(p)]:
 
 Inverse IDIT_N takes bit-reversed order (input position p carries Z[bitrev(p)]) and delivers natural order:
 
-.. code-block:: none
+.. code-block:: text
 
    IDIT_1(Z)[0] = Z[0]
    log2 N odd (radix-2 step):
@@ -310,7 +310,7 @@ Code spectrum and product
 The replica c[p], p = 0 to N - 1, is the primary code started at chip ``start_chip`` of a period and advanced at
 ``code_step``:
 
-.. code-block:: none
+.. code-block:: text
 
    q_p  = floor(p code_step / 2^32)          32-bit phase from 0, its carry advances one chip
    c[p] = +1 if chip (start_chip + q_p) is 0, else -1;   c[p] = 0 for p >= N/2 in half mode
@@ -322,7 +322,7 @@ register values, counts and chip index zero) with the secondary code and the sub
 answered, so the generator runs while the current window is used. Memory codes are read through the acquisition
 port of ``nen_code_ram``. The replica point waits when no chip is ready, which the forward FFT allows.
 
-.. code-block:: none
+.. code-block:: text
 
    A  = 2^(15 - log2 N)
    C  = DIF_N(A c)
@@ -370,7 +370,7 @@ Peaks and decision
 The peaks are taken while the last group of each bin streams out, with no search of a RAM. Within a bin, lag x ranks
 above lag y if A_b[x] > A_b[y], or if the two are equal and x < y.
 
-.. code-block:: none
+.. code-block:: text
 
    peak_b, phase_b = A_b[n] and n of the top-ranked valid lag n of bin b
    d(x, y)         = min(|x - y|, N - |x - y|) in full mode, |x - y| in half mode

@@ -143,7 +143,7 @@ DC removal
 One leaky mean per rail, ``m`` (32 bits, units of 2^-24 input step). For each valid entry, with ``x`` the 4-bit input
 of the rail:
 
-.. code-block:: none
+.. code-block:: text
 
    if dc_enable:
        y = 16 * x - (m >> 20)                     # Q4
@@ -160,7 +160,7 @@ Pulse blanking
 
 A hold counter ``h`` (16 bits, unsigned) is kept per band. For each valid entry:
 
-.. code-block:: none
+.. code-block:: text
 
    over = blank_enable and (abs(y_i) + abs(y_q) > blank_threshold)
    blanked = over or h != 0
@@ -208,7 +208,7 @@ of integers, the multiply is the usual complex product, and ``conj`` negates the
 
 For each processed sample ``x`` (Q4), in this order, every right-hand side using the values from before the sample:
 
-.. code-block:: none
+.. code-block:: text
 
    s  = min(max(step_shift, 3), 10)
    z  = W >> 16                                    # per rail
@@ -368,7 +368,7 @@ Requantizer
 The output of notch 1, ``y`` (Q4, 16 bits), is scaled by the unsigned gain ``gain`` (8 bits, units of 1/32) and
 rounded half up to 4 bits:
 
-.. code-block:: none
+.. code-block:: text
 
    out = sat((y * gain + 256) >> 9, 4)             # per rail
 
