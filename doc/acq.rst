@@ -240,8 +240,8 @@ The search of a job runs from the snapshot points x[t], t = 0 to T - 1.
       S_g[n] = sum over j = g Ncoh to g Ncoh + Ncoh - 1 of y_j[n]     20-bit signed per rail
       A_b[n] = sum over g of (S_g.re^2 + S_g.im^2)                    38-bit unsigned
 
-The valid lags are n < L, with L = N in full mode and L = N / 2 in half mode. No sum can wrap: |y| <= 8 sqrt(2) N,
-|S| <= 8 sqrt(2) x 32,768 < 2^19 and |S|^2 <= 2^37. Assertions check each of them.
+The valid lags are n < L, with L = N in full mode and L = N / 2 in half mode. No sum can wrap: ``|y| <= 8 sqrt(2) N``,
+``|S| <= 8 sqrt(2) x 32,768 < 2^19`` and ``|S|^2 <= 2^37``. Assertions check each of them.
 
 Every stage takes one point per cycle, so a job costs one pipeline fill. The forward FFT steps with every replica
 point, then with flush points until it is empty, then with every wipe point and finally with flush points again. The
