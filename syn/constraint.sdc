@@ -55,10 +55,21 @@ set input_min 0.02
 set output_max 0.20
 set output_min 0.00
 
-set_input_delay -clock clk_i -max [expr {$input_max * $clk_period}] $core_inputs
-set_input_delay -clock clk_i -min [expr {$input_min * $clk_period}] $core_inputs
-set_output_delay -clock clk_i -max [expr {$output_max * $clk_period}] $core_outputs
-set_output_delay -clock clk_i -min [expr {$output_min * $clk_period}] $core_outputs
+# The far register hangs on the same balanced clock tree as the block's own, so the core port delays
+# count from the clock pin of one of the block's flops. Before the clock tree that pin is ideal, and
+# after it every budget moves with the insertion delay at each corner.
+set core_reference {}
+foreach pin [all_registers -clock clk_i -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_memory]} {
+    set core_reference [list -reference_pin $pin]
+    break
+  }
+}
+
+set_input_delay -clock clk_i {*}$core_reference -max [expr {$input_max * $clk_period}] $core_inputs
+set_input_delay -clock clk_i {*}$core_reference -min [expr {$input_min * $clk_period}] $core_inputs
+set_output_delay -clock clk_i {*}$core_reference -max [expr {$output_max * $clk_period}] $core_outputs
+set_output_delay -clock clk_i {*}$core_reference -min [expr {$output_min * $clk_period}] $core_outputs
 
 # With two bands the sample ports are constrained against both sample clocks. The pairing with
 # the other band's clock is cut by its clock group, so only the band's own clock is timed.
