@@ -80,8 +80,12 @@ Constraints
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
 
-Ports named ``rf_*`` and ``sample_rst_ni`` belong to the sample domain and every other port to the core. The
-exceptions are:
+Ports named ``rf_*`` and ``sample_rst_ni`` belong to the sample domain and every other port to the core. A core
+port's delays count from the clock pin of one of the block's own registers (the first edge-triggered one on
+``clk_i`` that is not a memory), not from ``clk_i`` at its port. The register at the far end of a port hangs on the
+same balanced tree in the assembled block, so after clock tree synthesis the budgets move with the insertion delay
+at each corner, and before it the pin is ideal and nothing changes. The sample ports still count from their clock
+ports. The exceptions are:
 
 * Sample clocks are asynchronous to the core and to each other. Every crossing passes through the Gray-coded FIFO or
   a synchronizer wrapper, so no path between the groups is timed. Note that this also leaves the skew between the
@@ -492,6 +496,11 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - ``nen_regs``
      - ``nen_dump_merge``
      - ``nen_code``
+   * - port budgets counted from
+     - ``clk_i`` at its port
+     - ``clk_i`` at its port
+     - a register clock pin
+     - a register clock pin
    * - cells after synthesis
      - 14,316
      - 8,921
@@ -500,8 +509,8 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
    * - standard cells after the flow
      - 21,511
      - 13,570
-     - 10,652
-     - 8,063
+     - 9,938
+     - 7,148
    * - die area
      - 5,825 um2
      - 3,464 um2
@@ -510,18 +519,18 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
    * - utilization
      - 49%
      - 51%
-     - 54%
-     - 47%
+     - 51%
+     - 44%
    * - ``clk_i`` setup, WC and BC
      - 958.3 and 1,322.8
      - 1,299.3 and 1,707.8
-     - 1,038.0 and 1,317.7
-     - 1,488.4 and 1,841.3
+     - 1,009.6 and 1,325.7
+     - 1,433.1 and 1,783.7
    * - ``clk_i`` hold, WC and BC
      - 43.8 and 20.0
      - 18.3 and 17.6
-     - 6.0 and 14.1
-     - 17.2 and 20.1
+     - 100.0 and 44.1
+     - 67.4 and 30.4
    * - unrouted signal nets
      - 0
      - 0
@@ -537,11 +546,11 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - 0
      - 0
      - 0
-   * - run time with ``NUM_CORES=2``, two layouts side by side on a shared machine
+   * - run time with ``NUM_CORES=2`` on a shared machine
      - 210 min, of which detailed routing 167 min (peak memory 6.0 GB)
      - 211 min, of which detailed routing 175 min (peak memory 4.2 GB)
-     - 57 min, of which detailed routing 46 min (peak memory 3.5 GB)
-     - 36 min, of which detailed routing 17 min (peak memory 2.9 GB)
+     - 42 min, of which detailed routing 31 min (peak memory 3.3 GB)
+     - 16 min, of which detailed routing 11 min (peak memory 2.7 GB)
 
 None of the four has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
 ``cfg_i[144]`` through a chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``. That of
@@ -551,11 +560,12 @@ synchronizer, as intended.
 
 The dump merge takes the dump bus of every lane, 4,897 port bits in all, more than two tracks on M4 and M5 can place
 around a die of its size, so the flow configuration places its pins at one track on M4 to M7. Its worst routed setup
-path is combinational from port to port, from ``loop_ready_i`` through the merge's arbitration to the lane ready
-``lane_ready_o[4]``, and its worst hold path runs from a lane's dump bit straight into the output register of the
-merged dump (``dma_dump_o``). The worst routed setup path of ``nen_code`` runs from the LFSR state register
-(``state_q``) through the chip window's shift into ``chips_q``, and its worst hold path from the request input into
-the secondary code length register.
+path runs from a lane's valid input through the merge's arbitration into the merged dump register (``dma_dump_o``),
+and its worst hold path is the arbiter's own mask register. The worst routed setup path of ``nen_code`` runs from the
+response ready input into the response register, and its worst hold path is its in-flight counter. Both blocks were
+first routed with the port budgets counted from ``clk_i`` at its port, also with no miss (``nen_dump_merge`` +1,038.0
+ps setup at WC and +14.1 ps hold at BC, ``nen_code`` +1,488.4 and +20.1 ps), and then again with the current
+constraints. ``nen_time`` and ``nen_regs`` have not been routed again.
 
 .. list-table:: Code RAM (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree synthesis)
    :header-rows: 1
@@ -654,9 +664,8 @@ violation at WC or BC and hold repair inserted no buffer (worst hold +42.1 and +
 and +15.2 ps for ``nen_epoch``, WC and BC, placement parasitics). Input setup gets tighter by the insertion delay,
 which today's budgets let the block borrow, and output setup gets looser by the same amount, to what the budget
 intends. A virtual clock with a clock latency does not serve, because OpenROAD ignores a network latency on it once
-clocks are propagated, and one source latency cannot fit both corners, whose trees differ by 90 to 130 ps. The change
-is not in ``syn/constraint.sdc`` yet, because it moves the budgets of every block and the routed blocks above were
-measured without it. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
+clocks are propagated, and one source latency cannot fit both corners, whose trees differ by 90 to 130 ps. The
+constraint file now does this. ``nen_time``, ``nen_regs`` and ``nen_fe`` were routed before the change. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
 not modelled, as it is not today.
 
 Gate-level checks
