@@ -726,8 +726,8 @@ that configuration the 50ms scenario runs four C/A channels (two per band) in th
 
 The reduced netlist still needs a large machine. Verilator had reached 9.4 GB on the ``gate-track`` build while
 still elaborating, before it stopped on the bench's RTL references that the gate build now avoids, and the machine's
-available memory had fallen to 1.4 GB. The whole build needs more than that, so it was not tried again on the
-shared machine. A first synthesis, beside the ``gate-rtl`` build and the other jobs, was stopped after 17 minutes when
+available memory had fallen to 1.4 GB. A second try held 9.6 GB for 96 minutes without finishing and was stopped
+to leave memory for two layouts. A first synthesis, beside the ``gate-rtl`` build and the other jobs, was stopped after 17 minutes when
 the machine's available memory fell below 3 GB.
 
 The RTL elaborates at ``NEN_CFG_SMALL`` in slang, Yosys and Verilator. With 32 channels or fewer the lock registers

@@ -175,7 +175,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
-- `make gate-track` has not run: the Verilator build of the reduced `nen_top` netlist (908,102 cells) reached 9.4 GB while still elaborating and does not fit beside the other jobs of the shared machine, so the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, and `make gate-rtl` passes.
+- `make gate-track` has not run: the Verilator build of the reduced `nen_top` netlist (908,102 cells) reached 9.4 GB while still elaborating in one try, and in a second it held 9.6 GB for 96 minutes without finishing before it was stopped to leave memory for two layouts. So the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, and `make gate-rtl` passes.
 - Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
 - The fakeregfile macro enables are taken as active high.
 - In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
