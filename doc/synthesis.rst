@@ -498,7 +498,7 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - ``nen_code``
    * - port budgets counted from
      - ``clk_i`` at its port
-     - ``clk_i`` at its port
+     - a register clock pin
      - a register clock pin
      - a register clock pin
    * - cells after synthesis
@@ -508,7 +508,7 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - 5,986
    * - standard cells after the flow
      - 21,511
-     - 13,570
+     - 12,815
      - 9,938
      - 7,148
    * - die area
@@ -518,17 +518,17 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - 2,593 um2
    * - utilization
      - 49%
-     - 51%
+     - 49%
      - 51%
      - 44%
    * - ``clk_i`` setup, WC and BC
      - 958.3 and 1,322.8
-     - 1,299.3 and 1,707.8
+     - 1,404.0 and 1,769.1
      - 1,009.6 and 1,325.7
      - 1,433.1 and 1,783.7
    * - ``clk_i`` hold, WC and BC
      - 43.8 and 20.0
-     - 18.3 and 17.6
+     - 60.1 and 37.4
      - 100.0 and 44.1
      - 67.4 and 30.4
    * - unrouted signal nets
@@ -548,14 +548,14 @@ the code RAM took its write flag and data from the host port alone (4,177 cells 
      - 0
    * - run time with ``NUM_CORES=2`` on a shared machine
      - 210 min, of which detailed routing 167 min (peak memory 6.0 GB)
-     - 211 min, of which detailed routing 175 min (peak memory 4.2 GB)
+     - 36 min, of which detailed routing 27 min (peak memory 4.1 GB)
      - 42 min, of which detailed routing 31 min (peak memory 3.3 GB)
      - 16 min, of which detailed routing 11 min (peak memory 2.7 GB)
 
 None of the four has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
 ``cfg_i[144]`` through a chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``. That of
-``nen_regs`` runs from the register address of its AXI4-Lite front (``u_axil.reg_addr_o``) through the decode to the
-output ``cmd_push_o``. The only finding of the constraint check in ``nen_time`` is the first stage of its event
+``nen_regs`` runs from a ring status input through the ring settings' update into ``ring_cfg_o``, and its worst hold
+path from the AXI4-Lite request into the slave's state register. The only finding of the constraint check in ``nen_time`` is the first stage of its event
 synchronizer, as intended.
 
 The dump merge takes the dump bus of every lane, 4,897 port bits in all, more than two tracks on M4 and M5 can place
@@ -565,7 +565,8 @@ and its worst hold path is the arbiter's own mask register. The worst routed set
 response ready input into the response register, and its worst hold path is its in-flight counter. Both blocks were
 first routed with the port budgets counted from ``clk_i`` at its port, also with no miss (``nen_dump_merge`` +1,038.0
 ps setup at WC and +14.1 ps hold at BC, ``nen_code`` +1,488.4 and +20.1 ps), and then again with the current
-constraints. ``nen_time`` and ``nen_regs`` have not been routed again.
+constraints. ``nen_regs`` was routed again too (first +1,299.3 ps setup at WC and +17.6 ps hold at BC, 211 minutes
+on a busier machine). ``nen_time`` has not been routed again.
 
 .. list-table:: Code RAM (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree synthesis)
    :header-rows: 1
@@ -665,7 +666,7 @@ and +15.2 ps for ``nen_epoch``, WC and BC, placement parasitics). Input setup ge
 which today's budgets let the block borrow, and output setup gets looser by the same amount, to what the budget
 intends. A virtual clock with a clock latency does not serve, because OpenROAD ignores a network latency on it once
 clocks are propagated, and one source latency cannot fit both corners, whose trees differ by 90 to 130 ps. The
-constraint file now does this. ``nen_time``, ``nen_regs`` and ``nen_fe`` were routed before the change. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
+constraint file now does this. ``nen_time`` and ``nen_fe`` were routed only before the change. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
 not modelled, as it is not today.
 
 Gate-level checks
