@@ -666,7 +666,10 @@ and +15.2 ps for ``nen_epoch``, WC and BC, placement parasitics). Input setup ge
 which today's budgets let the block borrow, and output setup gets looser by the same amount, to what the budget
 intends. A virtual clock with a clock latency does not serve, because OpenROAD ignores a network latency on it once
 clocks are propagated, and one source latency cannot fit both corners, whose trees differ by 90 to 130 ps. The
-constraint file now does this. ``nen_time`` and ``nen_fe`` were routed only before the change. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
+constraint file now does this. ``nen_time`` and ``nen_fe`` were routed only before the change. A second layout of
+``nen_regs_chan`` with it passed clock tree synthesis with no hold violation and no hold buffer, and was stopped in
+detailed routing after the router's first pass (8,670 router violations, 26 minutes, 9.3 GB), so it has no routed
+figure yet. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
 not modelled, as it is not today.
 
 Gate-level checks

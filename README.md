@@ -168,7 +168,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `make test` took 10 minutes 13 seconds on eight processors on the sources before the last test-bench clean-up, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 41 minutes on two processors on the submitted sources (`.ci/run` 60 minutes, within the 120-minute limit). The eight-processor run was not repeated on the submitted sources.
-- The first layouts of `nen_regs_chan` and `nen_epoch` stopped in clock tree synthesis on hold (`make pnr BLOCK=nen_regs_chan`, `make pnr BLOCK=nen_epoch`, -123.9 ps and -183.2 ps left at the hold-buffer limit): their inputs run straight into registers, and the port budgets then counted from the ideal clock while the registers see 200 to 400 ps of insertion delay. The port budgets now count from the clock pin of one of the block's own registers (synthesis chapter). `nen_time` and `nen_fe` were routed before that change and have not been routed again.
+- The first layouts of `nen_regs_chan` and `nen_epoch` stopped in clock tree synthesis on hold (`make pnr BLOCK=nen_regs_chan`, `make pnr BLOCK=nen_epoch`, -123.9 ps and -183.2 ps left at the hold-buffer limit): their inputs run straight into registers, and the port budgets then counted from the ideal clock while the registers see 200 to 400 ps of insertion delay. The port budgets now count from the clock pin of one of the block's own registers (synthesis chapter). `nen_time` and `nen_fe` were routed before that change and have not been routed again. A second layout of `nen_regs_chan` with the current budgets passed clock tree synthesis with no hold violation and no hold buffer, and was stopped in detailed routing (8,670 router violations after the router's first pass), so it has no routed figure. `nen_epoch` has not been laid out again.
 - The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
 - Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, and FFT sizes other than 2,048. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, and `top_reset` takes the first index after a band release from `FE_DROPPED`.
