@@ -313,7 +313,7 @@ module tb_dv_loop_xcheck;
           $sformatf("updates %0d, stale %0d, vector %0d", updates_seen, stales_seen, vector_dumps));
     $display("updates %0d, stale %0d, vector dumps %0d, checks %0d", updates_seen, stales_seen, vector_dumps,
              checks);
-    $display("PASS");
+    if (failures == 0) $display("PASS");
     $finish;
   end
 

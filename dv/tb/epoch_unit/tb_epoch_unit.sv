@@ -859,7 +859,7 @@ module tb_epoch_unit;
              model_sets, hold_checks);
     check(lost_entries > 0 && cut_entries > 0 && invalid_entries > 0, "a case was not reached");
     check(model_sets == sets_total && hold_checks > 0, "a check was not reached");
-    $display("PASS");
+    if (failures == 0) $display("PASS");
     $finish;
   end
 

@@ -999,7 +999,7 @@ module tb_lane;
     check(dumps_checked > 100, $sformatf("only %0d dumps checked", dumps_checked));
     check(late_seen > 0, "no late command was seen");
     $display("checks %0d", checks);
-    $display("PASS");
+    if (failures == 0) $display("PASS");
     $finish;
   end
 

@@ -239,7 +239,7 @@ module tb_time_entry;
              skews_seen, damaged_seen, checks);
     check(entries_seen[0] > 10 && entries_seen[1] > 10 && skews_seen > 10 && damaged_seen > 0,
           "too few entries seen");
-    $display("PASS");
+    if (failures == 0) $display("PASS");
     $finish;
   end
 
