@@ -131,9 +131,12 @@ and RF samples arriving meanwhile are dropped and counted.
        pointers. Samples arriving during the reset are dropped and counted in the sample domain. After the reset the
        core adopts the first index it pops and carries no history, so record indices continue the band's count. Every
        register takes its reset value, every ring is idle with zero pointers, and the command queue, its status FIFO
-       and the acquisition queue are empty. The memory-code RAM keeps its words. Host memory is not touched.
+       and the acquisition queue are empty. ``FE_DROPPED`` is the exception. It shows the sample domain's own count
+       through a synchronizer, and the core reset does not clear that count, so a few cycles after the reset it
+       reads the band's count again, including the samples dropped during the reset. The memory-code RAM keeps its words. Host memory is not touched.
 
-The AXI4-Lite slave takes a transfer in the first cycle after ``rst_ni`` rises. A slave transaction that a core reset
+A request that the master raises in the first cycle after ``rst_ni`` rises finds the decoder idle and is accepted in
+the next cycle, as at any other time (see Register bus). A slave transaction that a core reset
 interrupts is abandoned without a response, and the master must raise it again. The AXI4 master abandons its bursts in
 flight in the same way, so an address may be left without all its data beats and a burst without its response. The
 host memory and interconnect must therefore be reset with ``rst_ni``, as AXI requires of both ends of one interface,
@@ -512,8 +515,9 @@ free and every outcome listed is correct.
    * - a host read and a hardware update of a multi-word value
      - ``FE_CFG_INDEX`` and ``BAND_PUBLISHED``: a read of the low word captures the high word, so the pair read low
        first is consistent. ``TIME_NOW`` changes only at a write of ``TIME_CAPTURE``, so a read after the capture's
-       response returns that capture. The PPS words change only at an edge, so a set read between two reads of
-       ``PPS_COUNT`` that agree belongs to one edge. The front-end statistics are consistent while ``FE_SNAPSHOT`` holds
+       response returns that capture. ``PPS_ERROR``, ``PPS_STATUS``, ``PPS_COUNT`` and ``PPS_TIME`` change only at an
+       edge, so a set read between two reads of ``PPS_COUNT`` that agree belongs to one edge. ``PPS_NEXT`` also
+       changes at a PPS commit, which replaces the instant. The front-end statistics are consistent while ``FE_SNAPSHOT`` holds
        them.
    * - a front-end commit while an earlier one is still pending
      - The newer settings replace the pending ones, and the next entry popped adopts them.
