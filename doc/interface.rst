@@ -130,27 +130,28 @@ and RF samples arriving meanwhile are dropped and counted.
      - Every core unit resets. Both FIFOs reset their read sides and, through a synchronized reset, their write
        pointers. Samples arriving during the reset are dropped and counted in the sample domain. After the reset the
        core adopts the first index it pops and carries no history, so record indices continue the band's count. Every
-       register takes its reset value, every ring is idle with zero pointers, and the command queue, its status FIFO
-       and the acquisition queue are empty. ``FE_DROPPED`` is the exception. It shows the sample domain's own count
-       through a synchronizer, and the core reset does not clear that count, so a few cycles after the reset it
-       reads the band's count again, including the samples dropped during the reset. The memory-code RAM keeps its words. Host memory is not touched.
+       register takes its reset value, every ring is idle with zero pointers, and the command queue, its status FIFO and
+       the acquisition queue are empty. ``FE_DROPPED`` is the exception. It shows the sample domain's own count through
+       a synchronizer, and the core reset does not clear that count, so a few cycles after the reset it reads the band's
+       count again, including the samples dropped during the reset. The memory-code RAM keeps its words. Host memory is
+       not touched.
 
-A request that the master raises in the first cycle after ``rst_ni`` rises finds the decoder idle and is accepted in
-the next cycle, as at any other time (see Register bus). A slave transaction that a core reset
-interrupts is abandoned without a response, and the master must raise it again. The AXI4 master abandons its bursts in
-flight in the same way, so an address may be left without all its data beats and a burst without its response. The
-host memory and interconnect must therefore be reset with ``rst_ni``, as AXI requires of both ends of one interface,
-and must return no response after the reset for a burst issued before it. A band reset never affects either AXI port.
+A request that the master raises in the first cycle after ``rst_ni`` rises finds the decoder idle and is accepted in the
+next cycle, as at any other time (see Register bus). A slave transaction that a core reset interrupts is abandoned
+without a response, and the master must raise it again. The AXI4 master abandons its bursts in flight in the same way,
+so an address may be left without all its data beats and a burst without its response. The host memory and interconnect
+must therefore be reset with ``rst_ni``, as AXI requires of both ends of one interface, and must return no response
+after the reset for a burst issued before it. A band reset never affects either AXI port.
 
 Samples and time
 ----------------
 
 Time is counted in samples. The sample captured on the first rising edge of ``sample_clk_i[b]`` after
 ``sample_rst_ni[b]`` is released has index 0. The sample counter of a band increments on every sample clock edge,
-whether or not the RF chip marks the sample valid, and every FIFO entry carries the full 64-bit index with the sample and its valid bit. The
-core never invents an index. A popped index that is not the previous one plus one marks a FIFO overflow, and a sample
-with valid low marks a front-end gap. Both reach the ring as zero samples and set flags on their block, so time stays
-exact and every dump or latch built from that block is marked invalid.
+whether or not the RF chip marks the sample valid, and every FIFO entry carries the full 64-bit index with the sample
+and its valid bit. The core never invents an index. A popped index that is not the previous one plus one marks a FIFO
+overflow, and a sample with valid low marks a front-end gap. Both reach the ring as zero samples and set flags on their
+block, so time stays exact and every dump or latch built from that block is marked invalid.
 
 The first entry that a front end pops after a core or band reset, and any entry whose index lies more than 8,192
 samples (the ring's size) after the previous one, restarts the band's ring. The ring is flushed (``RING_FLUSHES``) and
@@ -516,8 +517,8 @@ free and every outcome listed is correct.
      - ``FE_CFG_INDEX`` and ``BAND_PUBLISHED``: a read of the low word captures the high word, so the pair read low
        first is consistent. ``TIME_NOW`` changes only at a write of ``TIME_CAPTURE``, so a read after the capture's
        response returns that capture. ``PPS_ERROR``, ``PPS_STATUS``, ``PPS_COUNT`` and ``PPS_TIME`` change only at an
-       edge, so a set read between two reads of ``PPS_COUNT`` that agree belongs to one edge. ``PPS_NEXT`` also
-       changes at a PPS commit, which replaces the instant. The front-end statistics are consistent while ``FE_SNAPSHOT`` holds
+       edge, so a set read between two reads of ``PPS_COUNT`` that agree belongs to one edge. ``PPS_NEXT`` also changes
+       at a PPS commit, which replaces the instant. The front-end statistics are consistent while ``FE_SNAPSHOT`` holds
        them.
    * - a front-end commit while an earlier one is still pending
      - The newer settings replace the pending ones, and the next entry popped adopts them.

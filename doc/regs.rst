@@ -15,21 +15,21 @@ Bus behaviour
 -------------
 
 The slave serves one transaction at a time. A write is taken once both AW and W are valid, so the master may raise them
-in either order. The slave raises its ready signals in the cycle after it finds a request waiting while idle, and
-holds them for that one cycle. When a read and a write both wait in a cycle in which the slave is idle, the write is
-taken first unless the last transaction served was a write. After a reset the write goes first, and the two alternate while both
-kinds keep waiting. In the main, channel and acquisition blocks the access executes in the cycle after the address
+in either order. The slave raises its ready signals in the cycle after it finds a request waiting while idle, and holds
+them for that one cycle. When a read and a write both wait in a cycle in which the slave is idle, the write is taken
+first unless the last transaction served was a write. After a reset the write goes first, and the two alternate while
+both kinds keep waiting. In the main, channel and acquisition blocks the access executes in the cycle after the address
 handshake, where a read takes its value and a write's new value is in force from the next cycle, and the response is
 valid in the second cycle after the handshake. Three cases answer later: a push waits in addition for the command
 queue's decision, an access of the memory-code window waits for the code RAM (see Memory-code window), and the tracking
 block answers in the third cycle. Every ready and valid output is a decode of the slave's state register, so all are low
-in reset. The slave is idle in the first cycle after reset ends, so a request raised then is accepted in the next
-cycle. A reset in the middle of a transaction
-abandons it, and the master must raise it again.
+in reset. The slave is idle in the first cycle after reset ends, so a request raised then is accepted in the next cycle.
+A reset in the middle of a transaction abandons it, and the master must raise it again.
 
 An access answers SLVERR, with no effect and read data zero, when:
 
-* the address is not word aligned, or lies outside the slave's 64 KB,
+* the address is not word aligned, or, in the main and channel blocks, lies outside the slave's 64 KB (the
+  acquisition and tracking blocks ignore address bits 31:16),
 * a write has a strobe other than all ones,
 * no register is mapped at the address,
 * it writes a read-only register or reads a write-only one,
@@ -302,8 +302,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
 
 ``PPS_ERROR``, ``PPS_STATUS``, ``PPS_COUNT`` and ``PPS_TIME`` change only at a PPS edge, so the set read after its
 interrupt belongs to that edge until the next one. ``PPS_NEXT`` also changes at a PPS commit, which replaces the
-instant. The command
-status words describe the head of the status FIFO and stay until it is popped.
+instant. The command status words describe the head of the status FIFO and stay until it is popped.
 
 Status codes in ``CMD_STATUS`` are 0 applied, 1 late, 2 not after the previous command, 3 adjustment over two chips,
 4 bad channel, 5 channel stopped and 6 flushed. A command's register words stay as written after a push, so a stream
