@@ -2,9 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
-plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan
-added cases P1 to P5, and changes to the architecture during the design added A1 to A12. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A
-row whose test does not exist yet says so.
+plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
+cases P1 to P5, and changes to the architecture during the design added A1 to A12. Each row gives the failing case, its
+severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -21,44 +21,61 @@ row whose test does not exist yet says so.
        update 507 samples (10.56 us) later, and a caught-up lane revisited a context only after about 4,096 cycles.
      - A scalar or hybrid pass stops at the sample that closes the integration, and the context resumes at the next
        sample once the update is written, with resumed contexts served first. The loop delay is zero samples.
-     - ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit`` measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. At the top level, with all 72 channels dumping in one millisecond for 20 ms (``make top-r1``), the worst update is applied 1,206 cycles after its dump.
+     - ``lane`` and ``lane_unit`` check the split pass and the zero-sample loop delay bit-exact, ``sched_unit``
+       measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. At the top level
+       all 72 channels dump in one millisecond, and every update is followed from its dump to the pass that applies
+       it, which must start at the dump sample: ``top_r1`` for 2 ms in ``make test``, and ``make top-r1`` for 20 ms,
+       where the worst of 1,512 updates is in effect 1,206 cycles after its dump.
    * - R2
      - high
      - A band reset cleared only the FIFO write pointer. The read side replayed ten stale entries into the flushed ring
        under the new generation.
      - A band reset resets the whole FIFO through a reset synchronized into the core. Writes are held until the core
        side is out of reset, and the discontinuity is raised from the reset event.
-     - ``fe_reset`` (band reset and core reset alone in mid-traffic, an access in the first cycle after each), ``common_fifo_async``, ``dv_fe_xcheck``.
+     - ``fe_reset`` (band reset and core reset alone in mid-traffic, an access in the first cycle after each),
+       ``common_fifo_async``, ``dv_fe_xcheck``, and ``top_reset`` (each band and the core reset alone in
+       mid-traffic at the top, with a register read and an RF sample in the first cycle after each). ``top_reset``
+       reads the first index after a band reset from ``FE_DROPPED`` instead of comparing it with an expectation, a
+       listed known issue.
    * - R3
      - high
      - With both shadow slots full, a command 350 blocks early was rejected as slots full.
      - Commands wait in a 64-entry store with one list per channel. Rejections are limited to late, not after the
-       previous command, adjustment over two chips, and bad or stopped channel.
-     - ``dma_cmdq`` (many channels, one saturated, every status in order), ``top_smoke`` (a mid-block command applied and a late one rejected through the queue at the top). ``top_cmds`` (76 commands at the top, every outcome and dump against the model).
+       previous command, adjustment over two chips, and bad or stopped channel. At most two commands of a channel
+       take effect in one pass, and a further one whose sample lies in that pass is late.
+     - ``dma_cmdq`` (many channels, one saturated, every status in order), ``top_smoke`` (a mid-block command
+       applied and a late one rejected through the queue at the top) and ``top_cmds`` (76 commands at the top, far
+       ahead on several channels and a saturated channel among them, every outcome and dump against the model).
    * - R4
      - medium
      - A channel stopped and restarted while its last update was in flight took the stale update into the new track.
      - A generation number per channel, raised by every commit, travels with the dump and back with the update. Stale
        updates are dropped and a commit clears the wait.
-     - ``loop_unit`` (commits at every distance behind a dump), ``lane`` and ``lane_unit`` (stop and restart between a dump and its update, scalar to vector switch mid-integration).
+     - ``loop_unit`` (commits at every distance behind a dump), ``lane`` and ``lane_unit`` (stop and restart between a
+       dump and its update, scalar to vector switch mid-integration).
    * - R5
      - medium
      - The only ready context was dispatched again before its previous pass had been written back, and ran from NCO
        state 512 samples old.
      - A context with a pass in flight is not ready.
-     - ``sched_unit`` (a lone context five blocks behind the writer), and the proof without a bound of task order (k-induction, in ``make formal`` and ``make formal-ci``).
+     - ``sched_unit`` (a lone context five blocks behind the writer), ``lane`` (a lone context started six blocks
+       behind the writer, against the C model), and the scheduler proof's ``order`` task, without a bound
+       (k-induction, in ``make formal`` and ``make formal-ci``).
    * - R6
      - medium
      - A -0.4 chip command needed a chip already dropped from the window, and a +15 chip command read chips never
        generated.
      - The window keeps two chips behind the earliest tap and the top-up covers pending forward adjustments.
        Adjustments beyond two chips are rejected at dispatch.
-     - ``lane`` and ``lane_unit`` (adjustments of plus and minus two chips, beyond two chips, and backward moves that would leave the window).
+     - ``lane`` and ``lane_unit`` (adjustments of plus and minus two chips, beyond two chips, and backward moves
+       that would leave the window, with random commands of these sizes on LFSR and memory-code channels in
+       ``lane``), ``top_cmds`` (plus and minus two chips and beyond at the top).
    * - R7
      - medium
      - The single-port acquisition accumulator halved the stream rate, and the coherent-sum RAM was missing.
      - Double-width alternating or one-read one-write RAMs, a coherent-sum RAM, and Doppler bins streamed back to back.
-     - ``acq_unit`` and ``acq_search`` (target case: 848,410 cycles from the end of capture to the result record, against 2.0 million), ``acq_fft`` (one point per cycle through both transforms).
+     - ``acq_unit`` and ``acq_search`` (target case: 848,410 cycles from the end of capture to the result record,
+       against 2.0 million), ``acq_fft`` (one point per cycle through both transforms).
    * - R8
      - high
      - A 32-bit non-coherent accumulator overflowed (16 sums of 2,048 points reach 6.6e9).
@@ -68,29 +85,40 @@ row whose test does not exist yet says so.
      - medium
      - With 40 of 72 channels enabled the epoch gatherer waited for 72 latches forever.
      - Every lane sends a latch or an absent entry for each of its contexts at every epoch.
-     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch), ``top_epoch`` (epochs 2 and 3 with 40 of 72 channels, every record bit-exact).
+     - ``epoch_unit`` (40 of 72 channels), ``lane`` (a context stopped between the epoch sample and its latch),
+       ``top_epoch`` (epochs 2 and 3 with 40 of 72 channels, every record bit-exact).
    * - R10
      - medium
      - A queued capture named a block that had left the ring and silently captured a later block under the old index.
-     - Capture checks the slot's block number and ends the job as late, or starts at the next published block.
-     - ``acq_unit`` (two captures queued on one block, the second Late), ``acq_search`` (Late and capture of the next block).
+     - Capture checks the slot's block number and ends the job as late, or starts at the next published block. The
+       result record carries the index actually captured.
+     - ``acq_unit`` (two captures queued on one block, the second Late), ``acq_search`` (Late and capture of the next
+       block).
    * - R11
      - medium
      - The long target runs had been moved out of ``make test``.
      - The targets run at full size in ``make test`` at the level that keeps them honest, and a run that cannot fit
        the CI time gets its own target.
-     - The logs of ``lane_unit``, ``loop_unit``, ``loop_jitter``, ``acq_unit`` and ``acq_trials`` under ``make test`` carry the lane cycles per block, the loop drain, the jitter, the acquisition cycle count and the first 10 trials. The 500 trials run under ``make acq-trials``. The 50 ms top-level run (``make top-50ms``) keeps 2,700 dump records bit-exact with no sample dropped in both clock configurations. These two runs and the 500 trials do not fit the CI time, so each has its own target and ``make test`` runs a fixed slice of it (``top_50ms`` for 2 ms, ``acq_trials`` for 10 trials), as the README states.
+     - The logs of ``lane_unit``, ``loop_unit``, ``loop_jitter``, ``acq_unit``, ``acq_trials``, ``top_r1`` and
+       ``top_50ms`` under ``make test`` carry the lane cycles per block, the loop drain, the jitter, the acquisition
+       cycle count, the first 10 trials, the update latency and the all-channel run. Three runs do not fit the CI
+       time, so each has its own target and ``make test`` runs a fixed slice of it, as the test plan states
+       (section Long runs): the 500 trials (``make acq-trials``, 10 in ``acq_trials``), the 50 ms run in both
+       clock configurations (``make top-50ms``, which keeps 2,700 dump records bit-exact with no sample dropped,
+       2 ms in ``top_50ms``) and 20 ms of the update latency (``make top-r1``, 2 ms in ``top_r1``).
    * - R12
      - low
      - The PPS error word was measured against the instant, not the instant plus the offset, and overflowed with an
        offset.
      - The residual is measured against the instant plus the offset.
-     - ``time_pps`` (nonzero offset, steering across a second boundary). ``top_time`` (PPS edges, residuals and event stamps at the top against a time-base model).
+     - ``time_pps`` (nonzero offset, steering across a second boundary). ``top_time`` (PPS edges, residuals and event
+       stamps at the top against a time-base model).
    * - R13
      - low
      - A 10,230-chip code at two samples per chip needs 20,460 points, beyond the 8,192-point FFT.
      - A replica start chip per job and a zero-padded half-block mode search the code in windows.
-     - ``acq_unit`` (an L5-length memory code in windows in half mode, bit-exact), ``acq_search`` (half mode, start chip 700).
+     - ``acq_unit`` (an L5-length memory code in windows in half mode, bit-exact), ``acq_search`` (half mode, start chip
+       700).
    * - P1
      - high
      - A -1 chip command just after a C/A code epoch moved the phase from chip 0.2 back to 1022.2, and the next natural
@@ -98,14 +126,16 @@ row whose test does not exist yet says so.
        with no carry and missed the dump.
      - An adjustment carries or borrows into the epoch count and the secondary index, and the integration closes when
        the epoch count first reaches its end value, including through an adjustment. The end value only moves forward.
-     - ``lane`` and ``lane_unit`` (-1 chip just after a code epoch and +1 chip just before one, each period counted and dumped once).
+     - ``lane`` and ``lane_unit`` (-1 chip just after a code epoch and +1 chip just before one, each period counted and
+       dumped once).
    * - P2
      - high
      - Commands for the stopped PRN stayed in the shadow slots and acted on the restarted channel. After a band reset
        the slots held indices near 4.8 billion and blocked the channel for 100 s.
      - A stop, start or time loss returns every queued and shadowed command of the channel with a flushed status and
        clears its previous-command index.
-     - ``dma_cmdq`` (flush on stop, start and band time loss in every cycle of a dispatch), ``lane`` and ``lane_unit`` (shadow slots returned as flushed).
+     - ``dma_cmdq`` (flush on stop, start and band time loss in every cycle of a dispatch), ``lane`` and ``lane_unit``
+       (shadow slots returned as flushed).
    * - P3
      - medium
      - After a band-1 reset, an epoch named a band-1 sample 100 s ahead of the restarted channel, so its lane sent
@@ -113,19 +143,24 @@ row whose test does not exist yet says so.
        acquisition queue the same way.
      - A band reset completes open epochs with absent entries for that band and ends its captures with a status. The
        band is reported absent until software commits a new epoch offset.
-     - ``epoch_unit`` (band reset with an epoch open near index 4.8 billion, the band absent until a commit, the other band completing), ``acq_unit`` and ``acq_search`` (band reset during a waiting and a running capture), ``top_epoch`` (band-1 reset with epoch 4 open, band 1 lost in epochs 4 to 7 while band 0 completes, band 1 back after the commit of a new offset, every record bit-exact).
+     - ``epoch_unit`` (band reset with an epoch open near index 4.8 billion, the band absent until a commit, the other
+       band completing), ``acq_unit`` and ``acq_search`` (band reset during a waiting and a running capture),
+       ``top_epoch`` (band-1 reset with epoch 4 open, band 1 lost in epochs 4 to 7 while band 0 completes, band 1 back
+       after the commit of a new offset, every record bit-exact).
    * - P4
      - medium
      - A full command-status FIFO had no defined behaviour, so a rejection could lose its status or stall dispatch.
      - A status entry is reserved when a command is pushed, and a push finding none free returns SLVERR. The entry is
        released when the host reads the outcome.
-     - ``dma_cmdq`` (SLVERR on the 65th reservation), ``regs_map``.
+     - ``dma_cmdq`` (SLVERR on the 65th reservation), ``regs_map`` and ``top_cmds`` (every status entry reserved,
+       the next push answers SLVERR and leaves no trace).
    * - P5
      - high
      - A four-block all-coherent job of 8,192 points reaches (4 x 8,192)^2 x 98 = 1.05e11, above 2^36, and each
        coherent component reaches 229,376, beyond 16 bits.
      - The coherent-sum RAM holds 2 x 20 bits per point and the non-coherent accumulator is 38 bits.
-     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, peak 0.92 x 2^37). Note that with rotation a point can reach 8 x sqrt(2), so the bound is ``|S|^2 <= 2^37``, still inside 38 bits.
+     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, peak 0.92 x 2^37). Note
+       that with rotation a point can reach 8 x sqrt(2), so the bound is ``|S|^2 <= 2^37``, still inside 38 bits.
    * - A1
      - medium
      - A lane with no context to latch took each epoch as soon as it was offered, so the schedule ran ahead of the
@@ -186,10 +221,10 @@ row whose test does not exist yet says so.
        75 orders held the epochs, every order behind an open epoch with the restart 0 to 14 cycles after the loss.
    * - A8
      - medium
-     - The second peak of the result record was the largest peak of another bin lying more than two lags from the
-       best phase. The bins next to the best one sit on the same correlation peak and were excluded, so a job of one
-       bin, or of three bins around the Doppler of a strong signal, had no second peak at all. In a wider search the second was the
-       largest noise value of other frequencies, not the noise floor at the best Doppler, and the peak-to-second
+     - The second peak of the result record was the largest peak of another bin lying more than two lags from the best
+       phase. The bins next to the best one sit on the same correlation peak and were excluded, so a job of one bin, or
+       of three bins around the Doppler of a strong signal, had no second peak at all. In a wider search the second was
+       the largest noise value of other frequencies, not the noise floor at the best Doppler, and the peak-to-second
        ratio fell as bins were added.
      - The second peak is the largest sum of the best bin more than two lags from the peak (with the wrap in full
        mode). A sorted list of the six top-ranked lags of each bin finds it while the bin streams out, and the bin
