@@ -161,7 +161,7 @@ Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs`, `nen_d
 Each item is one line with its reason. Tests that fail are listed in `dv/known_failures.txt` with their reasons.
 
 - The lock unit meets 1 dB of C/N0 only with windows of 4,096 dumps at 1 ms or 512 at 20 ms (4.1 s and 10.2 s to settle), and its slip flag fires on noise at 35 dB-Hz and below. One such window is about 45 hours of top-level simulation, so `top_lock` checks the RTL bit-exact against the lock reference on two-dump windows, and `make top-lock-long` checks the 1 dB limit on the model chain, each signal alone in its band. With other C/A signals in the band the estimate is the effective C/N0 of the lock chapter: for the chain's ten signals in one band it lies 0.52 to 0.76 dB below the set value at 1 ms, and 3.7 to 3.9 dB below at 20 ms for a weak signal a whole number of kHz from a 50 dB-Hz one (computed by `dv/tb/top_lock/chain_interference.py`).
-- The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end.
+- The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end, because below 3 the weight noise amplifies a noisy input at the larger pole shifts and above 10 convergence would exceed the front-end chapter's bound.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.63 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue at 13.
@@ -170,15 +170,15 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `make test` took 10 minutes 13 seconds on eight processors on the sources before the last test-bench clean-up, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 41 minutes on two processors on the submitted sources (`.ci/run` 60 minutes, within the 120-minute limit). The eight-processor run was not repeated on the submitted sources.
 - The first layouts of `nen_regs_chan` and `nen_epoch` stopped in clock tree synthesis on hold (`make pnr BLOCK=nen_regs_chan`, `make pnr BLOCK=nen_epoch`, -123.9 ps and -183.2 ps left at the hold-buffer limit): their inputs run straight into registers, and the port budgets then counted from the ideal clock while the registers see 200 to 400 ps of insertion delay. The port budgets now count from the clock pin of one of the block's own registers (synthesis chapter). `nen_time` and `nen_fe` were routed before that change and have not been routed again. A second layout of `nen_regs_chan` with the current budgets passed clock tree synthesis with no hold violation and no hold buffer, and was stopped in detailed routing (8,670 router violations after the router's first pass), so it has no routed figure. `nen_epoch` has not been laid out again.
 - The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
-- Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, and FFT sizes other than 2,048. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
-- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, and `top_reset` takes the first index after a band release from `FE_DROPPED`.
+- Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, FFT sizes other than 2,048, and pulse blanking (on at the top, but no scenario requires a blanked sample). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
+- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
-- The command queue handles push, dispatch and flush one at a time (about four cycles each), enough for register traffic but not a pipelined engine.
+- The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
 - `make gate-track` has not run: the Verilator build of the reduced `nen_top` netlist (908,102 cells) reached 9.4 GB while still elaborating in one try, and in a second it held 9.6 GB for 96 minutes without finishing before it was stopped to leave memory for two layouts. So the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, and `make gate-rtl` passes.
 - Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
-- The fakeregfile macro enables are taken as active high.
+- The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The `top_lock` bit-sync run of `make top-lock-long` was made on the sources before the lane's start hold change.
