@@ -288,12 +288,12 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``CMD_STATUS``
      - ROV
      - 0
-     - head outcome: 0 valid, 6:4 status code, 14:8 channel, 31:16 tag (zero when not valid)
+     - head outcome: 0 valid, 6:4 status code, 14:8 channel, 31:16 tag (fields zero when not valid)
    * - 0x434, 0x438
      - ``CMD_STATUS_INDEX_LO``, ``_HI``
      - ROV
      - 0
-     - sample index of the head outcome
+     - sample index of the head outcome, zero when there is none
    * - 0x43C
      - ``CMD_STATUS_POP``
      - WO
