@@ -511,7 +511,8 @@ free and every outcome listed is correct.
      - They are served one after the other. The write goes first unless the last transaction served was a write,
        and the two alternate while both kinds keep waiting (see Register bus). A read of the address being written
        returns the old value when it goes first and the new value otherwise.
-   * - a hardware event and a host write of ones to its W1C status bit in one cycle
+   * - a hardware event and a host write of ones to its W1C status bit in one cycle, or a band reset and a clear of
+       the band's discontinuity (``FE_COMMIT`` bit 1) that reach the front end in one cycle
      - The bit stays set.
    * - a host read and a hardware update of a multi-word value
      - ``FE_CFG_INDEX`` and ``BAND_PUBLISHED``: a read of the low word captures the high word, so the pair read low
