@@ -640,7 +640,7 @@ Resets
 ``rst_ni`` resets the job control, the queue, the registers, the capture, the search sequencing and the snapshot
 state, so a reset in mid-job drops the job without a record and leaves no valid snapshot. The RAM contents are not
 reset and cannot be seen, because every path to them starts from a reset state. The AXI4-Lite slave holds every
-ready and valid low in reset and accepts a transfer in the first cycle after it.
+ready and valid low in reset, and a request raised in the first cycle after it is accepted in the next cycle.
 
 Verification
 ------------

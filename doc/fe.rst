@@ -480,7 +480,8 @@ Status
      - published counts, rail r (0 is I), bin b
 
 Every field except ``band_gen``, ``discontinuity`` and the counters ``gaps``, ``overflows``, ``blanked`` and
-``restarts`` is also cleared by a band reset. All of them are cleared by a core reset.
+``restarts`` is also cleared by a band reset. A core reset clears all of them except ``dropped``, which shows the
+sample domain's own count and reads it again a few cycles after the core reset.
 
 Resets
 ------

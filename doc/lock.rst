@@ -374,8 +374,8 @@ Reset
 A reset clears every channel's valid bit, the status and interrupt bits, the record queue and the pipeline, and
 returns the settings to their reset values. Dumps in flight and records not yet taken are lost. ``dump_ready_o``,
 ``rec_valid_o`` and every ready and valid of the slave are low in reset, and ``dump_ready_o`` is still low in the first
-cycle after it, so a dump offered then is taken one cycle later. The slave accepts a transfer in the first cycle after
-reset. The first dump of each channel after a reset restarts it.
+cycle after it, so a dump offered then is taken one cycle later. The slave is idle in the first cycle after reset, so a
+request raised then is accepted in the next cycle. The first dump of each channel after a reset restarts it.
 
 Verification
 ------------
