@@ -50,9 +50,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = $(NEN_DENSITY)
 
 # PINS
-# Blocks whose ports outnumber the positions of two tracks on M4 and M5 around their die (the dump
-# merge takes every lane's dump bus) place their pins at one track on M4 to M7.
-NEN_WIDE_PORTS = nen_dump_merge
+# Blocks whose ports crowd two tracks on M4 and M5 around their die (the dump merge takes every
+# lane's dump bus, the epoch gatherer every lane's latches) place their pins at one track on M4 to M7.
+NEN_WIDE_PORTS = nen_dump_merge nen_epoch
 ifneq ($(filter $(NEN_BLOCK),$(NEN_WIDE_PORTS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
