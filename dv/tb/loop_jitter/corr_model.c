@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "../../model/nen_model_noise.h"
+#include "../loop_unit/loop_model.h"
 
 #ifdef __cplusplus
 extern "C" {
@@ -42,12 +43,20 @@ typedef struct {
   double code_per_carrier;
   double sigma;
   int samples;  // per integration
-  int coef[COEF_VALUES];
+  int coef[MAX_CHANNELS][COEF_VALUES];
   char output[1024];
+  char updates[1024];
   channel_model ch[MAX_CHANNELS];
   int count[MAX_CHANNELS];
+  int32_t last_acc[MAX_CHANNELS][6];
+  int last_valid[MAX_CHANNELS];
+  int last_mode[MAX_CHANNELS];
+  int invalid_period[MAX_CHANNELS];  // every period-th dump is flagged invalid, 0 is none
+  int hybrid_from[MAX_CHANNELS];     // dumps from..to-1 close in hybrid mode
+  int hybrid_to[MAX_CHANNELS];
   double *phase_error;
   double *code_error;
+  FILE *update_log;
 } jitter_setup;
 
 static jitter_setup setup;
@@ -82,9 +91,26 @@ int jitter_open(const char *path) {
       if (fscanf(f, "%lf", &setup.sigma) != 1) return -2;
     } else if (!strcmp(name, "output")) {
       if (fscanf(f, "%1023s", setup.output) != 1) return -2;
+    } else if (!strcmp(name, "updates")) {
+      if (fscanf(f, "%1023s", setup.updates) != 1) return -2;
     } else if (!strcmp(name, "coef")) {
       for (int k = 0; k < COEF_VALUES; k++) {
-        if (fscanf(f, "%d", &setup.coef[k]) != 1) return -2;
+        if (fscanf(f, "%d", &setup.coef[0][k]) != 1) return -2;
+      }
+      for (int c = 1; c < MAX_CHANNELS; c++) memcpy(setup.coef[c], setup.coef[0], sizeof(setup.coef[0]));
+    } else if (!strcmp(name, "invalid")) {
+      int c;
+      if (fscanf(f, "%d", &c) != 1 || c < 0 || c >= MAX_CHANNELS) return -2;
+      if (fscanf(f, "%d", &setup.invalid_period[c]) != 1) return -2;
+    } else if (!strcmp(name, "hybrid")) {
+      int c;
+      if (fscanf(f, "%d", &c) != 1 || c < 0 || c >= MAX_CHANNELS) return -2;
+      if (fscanf(f, "%d %d", &setup.hybrid_from[c], &setup.hybrid_to[c]) != 2) return -2;
+    } else if (!strcmp(name, "channel_coef")) {
+      int c;
+      if (fscanf(f, "%d", &c) != 1 || c < 0 || c >= MAX_CHANNELS) return -2;
+      for (int k = 0; k < COEF_VALUES; k++) {
+        if (fscanf(f, "%d", &setup.coef[c][k]) != 1) return -2;
       }
     } else if (!strcmp(name, "channel")) {
       int c;
@@ -112,12 +138,28 @@ int jitter_open(const char *path) {
   setup.samples = (int)llrint(setup.integration * setup.sample_rate);
   setup.phase_error = (double *)calloc((size_t)setup.channels * setup.dumps, sizeof(double));
   setup.code_error = (double *)calloc((size_t)setup.channels * setup.dumps, sizeof(double));
+  if (setup.updates[0]) {
+    setup.update_log = fopen(setup.updates, "w");
+    if (!setup.update_log) return -5;
+    fprintf(setup.update_log, "channel,dump,valid,mode,ie,qe,ip,qp,il,ql,carr,code,carr_freq,carr_rate,code_freq\n");
+  }
   return 0;
 }
 
 int jitter_channels(void) { return setup.channels; }
 int jitter_dumps(void) { return setup.dumps; }
-int jitter_coef(int k) { return setup.coef[k]; }
+int jitter_coef(int c, int k) { return setup.coef[c][k]; }
+
+// valid bit and mode (loop model encoding) of the channel's next dump
+int jitter_valid(int c) {
+  int p = setup.invalid_period[c];
+  return !(p > 0 && setup.count[c] % p == p - 1);
+}
+
+int jitter_mode(int c) {
+  int k = setup.count[c];
+  return (k >= setup.hybrid_from[c] && k < setup.hybrid_to[c]) ? LOOP_MODE_HYBRID : LOOP_MODE_SCALAR;
+}
 
 // Prompt, early and late of the next integration, with the NCO steps in force now.
 void jitter_dump(int c, int *acc) {
@@ -181,12 +223,23 @@ void jitter_dump(int c, int *acc) {
 
   m->carr_phase += carr_advance;
   m->code_phase += code_advance;
+  setup.last_valid[c] = jitter_valid(c);
+  setup.last_mode[c] = jitter_mode(c);
   setup.count[c] = k + 1;
+  for (int j = 0; j < 6; j++) setup.last_acc[c][j] = acc[j];
 }
 
+// The loop model has taken the channel's last dump, so its state is the one the update was formed with.
 void jitter_update(int c, int carr_correction, long long code_correction) {
   setup.ch[c].carr_correction = carr_correction;
   setup.ch[c].code_correction = code_correction;
+  if (setup.update_log) {
+    const loop_state *s = loop_model_state(c);
+    const int32_t *a = setup.last_acc[c];
+    fprintf(setup.update_log, "%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%d,%lld,%lld,%lld,%lld\n", c, setup.count[c] - 1,
+            setup.last_valid[c], setup.last_mode[c], a[0], a[1], a[2], a[3], a[4], a[5], carr_correction,
+            code_correction, (long long)s->carr_freq, (long long)s->carr_rate, (long long)s->code_freq);
+  }
 }
 
 int jitter_close(void) {
@@ -200,6 +253,8 @@ int jitter_close(void) {
     }
   }
   fclose(f);
+  if (setup.update_log) fclose(setup.update_log);
+  setup.update_log = NULL;
   free(setup.phase_error);
   free(setup.code_error);
   return 0;

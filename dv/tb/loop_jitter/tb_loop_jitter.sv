@@ -5,7 +5,12 @@ module tb_loop_jitter;
   import "DPI-C" function int jitter_open(input string path);
   import "DPI-C" function int jitter_channels();
   import "DPI-C" function int jitter_dumps();
-  import "DPI-C" function int jitter_coef(input int k);
+  import "DPI-C" function int jitter_valid(input int channel);
+  import "DPI-C" function int jitter_mode(input int channel);
+  import "DPI-C" function int jitter_coef(
+    input int channel,
+    input int k
+  );
   import "DPI-C" function void jitter_dump(
     input int channel,
     output int acc[6]
@@ -91,32 +96,37 @@ module tb_loop_jitter;
     if (status != 0) $fatal(1, "loop_jitter: cannot read %s (%0d)", path, status);
     channels = jitter_channels();
     dumps = jitter_dumps();
-    for (int k = 0; k < 17; k++) values[k] = jitter_coef(k);
     loop_dpi_reset();
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    for (int ch = 0; ch < channels; ch++) write_coef(ch, values);
+    for (int ch = 0; ch < channels; ch++) begin
+      for (int k = 0; k < 17; k++) values[k] = jitter_coef(ch, k);
+      write_coef(ch, values);
+    end
 
     // one dump per channel, back to back, then wait for every update
     for (int k = 0; k < dumps; k++) begin
       for (int ch = 0; ch < channels; ch++) begin
         int acc  [6];
         int kind;
+        int valid;
+        int mode;
+        valid = jitter_valid(ch);
+        mode = jitter_mode(ch);
         jitter_dump(ch, acc);
         dump = '0;
         dump.channel = channel_t'(ch);
         dump.generation = channel_gen_t'(Generation);
-        dump.mode = ModeScalar;
-        dump.flags.valid = 1'b1;
+        dump.mode = (mode == 2) ? ModeHybrid : ModeScalar;
+        dump.flags.valid = 1'(valid);
         dump.dump_count = k + 1;
         dump.acc[TapEarly] = '{i: acc[0], q: acc[1]};
         dump.acc[TapPrompt] = '{i: acc[2], q: acc[3]};
         dump.acc[TapLate] = '{i: acc[4], q: acc[5]};
         dump_valid = 1'b1;
         while (!dump_ready) @(negedge clk);
-        kind = loop_dpi_process(ch, Generation, int'(ModeScalar), 1, acc, expected_carr[ch],
-                                expected_code[ch]);
+        kind = loop_dpi_process(ch, Generation, mode, valid, acc, expected_carr[ch], expected_code[ch]);
         if (kind != 1) $fatal(1, "loop_jitter: model gave no update");
         pending[ch] = 1'b1;
         @(negedge clk);

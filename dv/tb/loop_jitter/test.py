@@ -10,6 +10,11 @@ import numpy as np
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "tests", "loop_jitter")
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import loop_float  # noqa: E402
+from correlator import Correlator  # noqa: E402
 
 CN0_DBHZ = 45.0
 INTEGRATION = 0.010
@@ -19,7 +24,10 @@ CODE_PER_CARRIER = 1.0 / 1540.0  # GPS L1 C/A
 PLL_BANDWIDTH = 15.0
 DLL_BANDWIDTH = 1.0
 SPACING = 1.0  # early-late spacing in chips
-CHANNELS = 8
+CHANNELS = 8   # pooled for the jitter figures
+EXTRA = 2      # further channels with FLL assist and second-order filters, checked update by update only
+INVALID = {8: 29, 9: 41}  # every n-th dump of these channels is flagged invalid
+HYBRID = {9: (1000, 1200)}  # dumps closing in hybrid mode
 DUMPS = 2000
 SETTLE = 200  # dumps left out while the loops pull in
 SIGMA = 1500.0
@@ -103,10 +111,33 @@ def design():
     return coef
 
 
-def write_params(path, coef, output):
+def extra_coefficients():
+    """Second-order PLL with a two-quadrant FLL assist, and the jitter PLL with a four-quadrant one, both with a
+    second-order DLL, from the small-BnT gains of the loop chapter."""
+    T, fs, k = INTEGRATION, SAMPLE_RATE, 1.0 - SPACING / 2.0
+    sets = []
+    for four, pll, fll_hz, dll_hz in ((0, "second", 2.0, 1.0), (1, "third", 1.0, 0.5)):
+        if pll == "second":
+            w = 10.0 / 0.53
+            pll_gains = [1.414 * w / fs, w * w * T / fs, 0.0]
+        else:
+            w = PLL_BANDWIDTH / 0.7845
+            pll_gains = [2.4 * w / fs, 1.1 * w * w * T / fs, w**3 * T * T / fs]
+        wf = fll_hz / 0.53
+        wd = dll_hz / 0.53
+        values = [g * 2.0**64 for g in pll_gains + [1.414 * wf / fs, wf * wf * T / fs]]
+        values += [1.414 * wd * k / fs * 2.0**66, wd * wd * T * k / fs * 2.0**66, CODE_PER_CARRIER * 2.0**48]
+        coef = [four]
+        for value in values:
+            coef += list(gain(value))
+        sets.append(coef)
+    return sets
+
+
+def write_params(path, coef, output, updates):
     rng = np.random.default_rng(20240917)
     lines = [
-        f"channels {CHANNELS}",
+        f"channels {CHANNELS + EXTRA}",
         f"dumps {DUMPS}",
         f"cn0_dbhz {CN0_DBHZ}",
         f"integration {INTEGRATION}",
@@ -115,9 +146,14 @@ def write_params(path, coef, output):
         f"code_per_carrier {CODE_PER_CARRIER:.15e}",
         f"sigma {SIGMA}",
         f"output {output}",
+        f"updates {updates}",
         "coef " + " ".join(str(c) for c in coef),
     ]
-    for ch in range(CHANNELS):
+    for ch, values in enumerate(extra_coefficients()):
+        lines.append(f"channel_coef {CHANNELS + ch} " + " ".join(str(c) for c in values))
+    lines += [f"invalid {ch} {period}" for ch, period in INVALID.items()]
+    lines += [f"hybrid {ch} {first} {last}" for ch, (first, last) in HYBRID.items()]
+    for ch in range(CHANNELS + EXTRA):
         seed = int(rng.integers(1, 2**62))
         doppler = rng.uniform(-3000.0, 3000.0)
         doppler_rate = rng.uniform(-0.5, 0.5)
@@ -131,6 +167,23 @@ def write_params(path, coef, output):
         )
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")
+
+
+def read_params(path):
+    """Setup and channel lines as the C correlator model reads them."""
+    setup, channels, coef = {}, {}, {}
+    with open(path) as f:
+        for line in f:
+            name, *values = line.split()
+            if name == "channel":
+                channels[int(values[0])] = [int(values[1])] + [float(v) for v in values[2:]]
+            elif name == "coef":
+                coef["all"] = [int(v) for v in values]
+            elif name == "channel_coef":
+                coef[int(values[0])] = [int(v) for v in values[1:]]
+            elif name not in ("output", "updates", "invalid", "hybrid"):
+                setup[name] = float(values[0])
+    return setup, channels, coef
 
 
 def build():
@@ -148,15 +201,125 @@ def build():
         sys.exit("loop_jitter: build failed")
 
 
+def pooled(phase_error, code_error, label, pll_theory, dll_theory):
+    """Pooled carrier (rad^2) and code (chip^2) variances over dumps SETTLE and on of each channel."""
+    pll_var, dll_var = [], []
+    print(f"loop_jitter: {label}, per channel, dumps {SETTLE} to {DUMPS - 1}")
+    for ch in range(CHANNELS):
+        pv = float(np.var(phase_error[ch][SETTLE:]))
+        dv = float(np.var(code_error[ch][SETTLE:]))
+        pll_var.append(pv)
+        dll_var.append(dv)
+        print(f"  channel {ch}: carrier {math.degrees(math.sqrt(pv)):6.3f} deg "
+              f"({10 * math.log10(pv / pll_theory):+5.2f} dB), code {math.sqrt(dv):.5f} chip "
+              f"({10 * math.log10(dv / dll_theory):+5.2f} dB)")
+    return float(np.mean(pll_var)), float(np.mean(dll_var))
+
+
+def check_updates(path, coef_sets):
+    """Each update of the engine against one floating-point step from the fixed-point state before its dump.
+
+    The state is the one the engine wrote back for the channel's previous dump (read from the bit-exact model, which
+    the engine matched update for update), so the tolerance covers one step only and does not grow along the run.
+    It is the bound of loop_float.Channel.step: the discriminator bounds from normalization, CORDIC truncation and
+    rounding, carried through the gains, plus one 2^-64 floor per term and the floors of the corrections.
+    """
+    rows = np.loadtxt(path, delimiter=",", skiprows=1, dtype=np.int64)
+    if len(rows) != (CHANNELS + EXTRA) * DUMPS:
+        sys.exit(f"loop_jitter: {len(rows)} logged updates, expected {(CHANNELS + EXTRA) * DUMPS}")
+    checks = 0
+    failures = []
+    worst = {"carrier": 0.0, "code": 0.0, "state": 0.0}
+    for ch in range(CHANNELS + EXTRA):
+        mine = rows[rows[:, 0] == ch]
+        mine = mine[np.argsort(mine[:, 1])]
+        model = loop_float.Channel(coef_sets[ch])
+        state = (0, 0, 0)
+        for row in mine:
+            model.set_state(*(v / 2.0**64 for v in state))
+            (carrier, code), bound = model.step(row[4:10], valid=bool(row[2]), mode=int(row[3]))
+            got_carrier = int(row[10]) * loop_float.LSB_CARR
+            got_code = int(row[11]) * loop_float.LSB_CODE
+            state = tuple(int(v) for v in row[12:15])
+            pairs = [("carrier", got_carrier, carrier, bound["carrier"]), ("code", got_code, code, bound["code"]),
+                     ("state", state[0] / 2.0**64, model.freq, bound["freq"]),
+                     ("state", state[1] / 2.0**64, model.rate, bound["rate"]),
+                     ("state", state[2] / 2.0**64, model.code, bound["code_freq"])]
+            for name, got, want, limit in pairs:
+                checks += 1
+                worst[name] = max(worst[name], abs(got - want) / limit)
+                if abs(got - want) > limit:
+                    failures.append(f"channel {ch} dump {row[1]}: {name} {got:.6e}, float {want:.6e}, "
+                                    f"bound {limit:.3e}")
+    print(f"loop_jitter: {checks} values of {len(rows)} updates against the float model, largest difference "
+          f"over its bound: carrier {worst['carrier']:.3f}, code {worst['code']:.3f}, state {worst['state']:.3f}")
+    return checks, failures
+
+
+def float_loop(setup, channels, coef_sets, rows):
+    """The float model closes the loop on the correlator model with the same noise. The correlator is first replayed
+    with the engine's own updates, which must give back the logged accumulators exactly."""
+    phase_error, code_error = [], []
+    replay_failures = 0
+    steps = []
+    for ch in range(CHANNELS):
+        mine = rows[rows[:, 0] == ch]
+        mine = mine[np.argsort(mine[:, 1])]
+        replay = Correlator(setup, *channels[ch])
+        for row in mine:
+            if replay.dump() != [int(v) for v in row[4:10]]:
+                replay_failures += 1
+            replay.steer(int(row[10]), int(row[11]))
+
+        correlator = Correlator(setup, *channels[ch])
+        model = loop_float.Channel(coef_sets[ch])
+        for _ in range(DUMPS):
+            (carrier, code), bound = model.step(correlator.dump())
+            correlator.steer(carrier * 2.0**32, code * 2.0**48, exact=False)
+            steps.append(bound)
+        phase_error.append(np.array(correlator.phase_error))
+        code_error.append(np.array(correlator.code_error))
+    return phase_error, code_error, replay_failures, steps
+
+
+def jitter_tolerance(coef, steps, samples):
+    """Largest difference of the pooled jitter between the engine's loop and the float loop on the same noise.
+
+    Linearized, the two loops differ by the response to what one step of each can differ by. The floors of the
+    carrier correction are white noise of 1/12 LSB^2 at the NCO with a mean of half an LSB, each acting as a phase
+    step of one integration's worth of frequency, and the discriminators differ by at most their bound per dump, which
+    we take as fully coherent. The rms of a difference bounds the difference of the standard deviations, so
+    |sigma_engine - sigma_float| stays below twice the rms of the floor noise plus the coherent terms.
+    """
+    gains = loop_float.coefficients(coef)
+    step_response, impulse_response = loop_float.error_responses(gains, samples)
+    quantum = loop_float.LSB_CARR * samples
+    floor_rms = quantum * math.sqrt(float(np.sum(step_response**2)) / 12.0)
+    floor_mean = 0.5 * quantum * abs(float(np.sum(step_response)))
+    ep_bound = max(b["ep"] for b in steps)
+    carrier = 2.0 * math.pi * (2.0 * floor_rms + floor_mean + ep_bound * float(np.sum(np.abs(impulse_response))))
+
+    # first-order aided DLL: the code error after a unit code step decays by the loop gain per integration
+    chips_per_unit = 1.0 - SPACING / 2.0
+    loop_gain = gains["dll_prop"] / chips_per_unit * samples
+    decay = float(np.sum((1.0 - loop_gain) ** np.arange(4000)))
+    carrier_bound = max(b["carrier"] for b in steps)
+    per_step = (max(b["code"] for b in steps) + gains["code_aid"] * carrier_bound) * samples
+    code = per_step * decay
+    return carrier, code
+
+
 def main():
     print("loop_jitter: coefficients")
     coef = design()
     params = os.path.join(BUILD, "params.txt")
     output = os.path.join(BUILD, "errors.csv")
+    updates = os.path.join(BUILD, "updates.csv")
     build()
-    write_params(params, coef, output)
-    if os.path.exists(output):
-        os.remove(output)
+    write_params(params, coef, output, updates)
+    for path in (output, updates):
+        if os.path.exists(path):
+            os.remove(path)
     run = subprocess.run(
         [os.path.join(BUILD, "Vloop_jitter"), "+verilator+rand+reset+2", "+verilator+seed+1", f"+params={params}"],
         cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -166,42 +329,63 @@ def main():
         sys.exit("loop_jitter: simulation failed")
 
     data = np.loadtxt(output, delimiter=",", skiprows=1)
-    channel = data[:, 0].astype(int)
-    dump = data[:, 1].astype(int)
-    if len(data) != CHANNELS * DUMPS:
-        sys.exit(f"loop_jitter: {len(data)} error samples, expected {CHANNELS * DUMPS}")
-    steady = dump >= SETTLE
+    if len(data) != (CHANNELS + EXTRA) * DUMPS:
+        sys.exit(f"loop_jitter: {len(data)} error samples, expected {(CHANNELS + EXTRA) * DUMPS}")
+    engine_phase, engine_code = [], []
+    for ch in range(CHANNELS):
+        mine = data[data[:, 0] == ch]
+        mine = mine[np.argsort(mine[:, 1])]
+        engine_phase.append(mine[:, 2])
+        engine_code.append(mine[:, 3])
 
     cn0 = 10.0 ** (CN0_DBHZ / 10.0)
     T = INTEGRATION
     pll_theory = PLL_BANDWIDTH / cn0 * (1.0 + 1.0 / (2.0 * T * cn0))
     dll_theory = DLL_BANDWIDTH * SPACING / (2.0 * cn0) * (1.0 + 2.0 / ((2.0 - SPACING) * T * cn0))
-
-    pll_var = []
-    dll_var = []
-    print("loop_jitter: per channel, dumps %d to %d" % (SETTLE, DUMPS - 1))
-    for ch in range(CHANNELS):
-        sel = steady & (channel == ch)
-        pv = float(np.var(data[sel, 2]))
-        dv = float(np.var(data[sel, 3]))
-        pll_var.append(pv)
-        dll_var.append(dv)
-        print(f"  channel {ch}: carrier {math.degrees(math.sqrt(pv)):6.3f} deg "
-              f"({10 * math.log10(pv / pll_theory):+5.2f} dB), code {math.sqrt(dv):.5f} chip "
-              f"({10 * math.log10(dv / dll_theory):+5.2f} dB)")
-    pll_measured = float(np.mean(pll_var))
-    dll_measured = float(np.mean(dll_var))
+    pll_measured, dll_measured = pooled(engine_phase, engine_code, "engine", pll_theory, dll_theory)
     pll_db = 10.0 * math.log10(pll_measured / pll_theory)
     dll_db = 10.0 * math.log10(dll_measured / dll_theory)
-
     print("loop_jitter: pooled over %d channels x %d dumps at %.0f dB-Hz, T = %.0f ms"
           % (CHANNELS, DUMPS, CN0_DBHZ, T * 1e3))
     print(f"  carrier jitter {math.sqrt(pll_measured):.5f} rad ({math.degrees(math.sqrt(pll_measured)):.3f} deg), "
           f"expression {math.sqrt(pll_theory):.5f} rad, {pll_db:+.2f} dB")
     print(f"  code jitter    {math.sqrt(dll_measured):.5f} chip, "
           f"expression {math.sqrt(dll_theory):.5f} chip, {dll_db:+.2f} dB")
+    errors = []
     if abs(pll_db) > LIMIT_DB or abs(dll_db) > LIMIT_DB:
-        sys.exit(f"loop_jitter: jitter outside {LIMIT_DB} dB of the expressions")
+        errors.append(f"engine jitter outside {LIMIT_DB} dB of the expressions")
+
+    # FLOAT MODEL
+    setup, channels, coef_lines = read_params(params)
+    coef_sets = [coef_lines.get(ch, coef_lines["all"]) for ch in range(CHANNELS + EXTRA)]
+    checks, failures = check_updates(updates, coef_sets)
+    for line in failures[:10]:
+        print("  " + line)
+    if failures:
+        errors.append(f"{len(failures)} of {checks} update values outside the float model's bound")
+
+    rows = np.loadtxt(updates, delimiter=",", skiprows=1, dtype=np.int64)
+    float_phase, float_code, replay_failures, steps = float_loop(setup, channels, coef_sets, rows)
+    if replay_failures:
+        errors.append(f"correlator replay differs from the logged dumps in {replay_failures} dumps")
+    float_pll, float_dll = pooled(float_phase, float_code, "float model", pll_theory, dll_theory)
+    carrier_tol, code_tol = jitter_tolerance(coef, steps, round(T * SAMPLE_RATE))
+    carrier_diff = abs(math.sqrt(pll_measured) - math.sqrt(float_pll))
+    code_diff = abs(math.sqrt(dll_measured) - math.sqrt(float_dll))
+    print(f"  float loop carrier jitter {math.sqrt(float_pll):.5f} rad "
+          f"({10 * math.log10(float_pll / pll_theory):+.2f} dB), engine - float {carrier_diff:.2e} rad, "
+          f"bound {carrier_tol:.2e}")
+    print(f"  float loop code jitter    {math.sqrt(float_dll):.5f} chip "
+          f"({10 * math.log10(float_dll / dll_theory):+.2f} dB), engine - float {code_diff:.2e} chip, "
+          f"bound {code_tol:.2e}")
+    if carrier_diff > carrier_tol or code_diff > code_tol:
+        errors.append("engine and float loop jitter differ by more than the quantization allows")
+    float_db = (10 * math.log10(float_pll / pll_theory), 10 * math.log10(float_dll / dll_theory))
+    if max(abs(v) for v in float_db) > LIMIT_DB:
+        errors.append(f"float loop jitter outside {LIMIT_DB} dB of the expressions")
+    print(f"checks {checks + 6}")
+    if errors:
+        sys.exit("loop_jitter: " + "; ".join(errors))
     print("PASS")
 
 
