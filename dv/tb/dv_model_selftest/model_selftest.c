@@ -1186,6 +1186,144 @@ static void test_gen_signal(const case_t *c) {
   free(buf2);
 }
 
+/* Solve the n x n system m x = b in place by elimination with partial pivoting. */
+static void solve(int n, double m[4][4], double b[4]) {
+  for (int c = 0; c < n; c++) {
+    int p = c;
+    for (int r = c + 1; r < n; r++)
+      if (fabs(m[r][c]) > fabs(m[p][c])) p = r;
+    for (int k = 0; k < n; k++) {
+      double t = m[c][k];
+      m[c][k] = m[p][k];
+      m[p][k] = t;
+    }
+    double t = b[c];
+    b[c] = b[p];
+    b[p] = t;
+    for (int r = c + 1; r < n; r++) {
+      double f = m[r][c] / m[c][c];
+      for (int k = c; k < n; k++) m[r][k] -= f * m[c][k];
+      b[r] -= f * b[c];
+    }
+  }
+  for (int c = n - 1; c >= 0; c--) {
+    for (int k = c + 1; k < n; k++) b[c] -= m[c][k] * b[k];
+    b[c] /= m[c][c];
+  }
+}
+
+/* Carrier phase of a generated signal with Doppler, rate and jerk against the closed form
+ * phase0 + f t + r t^2 / 2 + j t^3 / 6 on the sample clock with its ppm offset. Each 1 ms is correlated with the C/A
+ * replica at the closed-form code phase, including the code Doppler. Wiped with the full closed form the angle must
+ * stay at zero, and wiped with the Doppler alone the unwrapped angle, fitted with a cubic, must give back the rate
+ * and the jerk. */
+static void test_gen_dynamics(const case_t *c) {
+  double dopp = get(c, "dopp", 2500.0), drate = get(c, "drate", -40.0), jerk = get(c, "jerk", 100.0);
+  double ppm = get(c, "ppm", 0.0), cn0 = get(c, "cn0", 55.0), phase0 = 0.35, code0 = 200.5;
+  int ms = (int)get_int(c, "ms", 300);
+  char args[512], err[256];
+  snprintf(args, sizeof args, "--seed 31 --ppm %.3f --ca prn=5,cn0=%.2f,dopp=%.3f,drate=%.4f,jerk=%.4f,code=%.2f,"
+           "phase=%.2f", ppm, cn0, dopp, drate, jerk, code0, phase0);
+  nen_gen_cfg_t cfg;
+  nen_gen_cfg_default(&cfg);
+  check(nen_gen_parse_string(&cfg, args, err, sizeof err) == 0, "arguments: %s", err);
+  nen_gen_t *g = nen_gen_new(&cfg);
+  double fs = FS * (1.0 + ppm * 1e-6), code_scale = 1.023e6 / 1575.42e6;
+  int per_ms = (int)llround(fs / 1000.0);
+  uint8_t *buf = (uint8_t *)malloc((size_t)per_ms);
+  uint8_t code[NEN_GEN_CA_LENGTH];
+  nen_gen_ca_code(5, code);
+  double *tm = (double *)calloc((size_t)ms * 4, sizeof(double));
+  double *y = (double *)calloc((size_t)ms, sizeof(double));
+  double *amp = (double *)calloc((size_t)ms, sizeof(double));
+  double worst = 0.0, previous = 0.0, turns = 0.0;
+
+  for (int m = 0; m < ms; m++) {
+    uint64_t k0 = nen_gen_position(g);
+    nen_gen_run(g, buf, (size_t)per_ms, NULL);
+    double fr = 0, fi = 0, dr = 0, di = 0;
+    for (int n = 0; n < per_ms; n++) {
+      double t = (double)(k0 + (uint64_t)n) / fs;
+      double cycles = dopp * t + 0.5 * drate * t * t + jerk * t * t * t / 6.0;
+      double chip = code0 + 1.023e6 * t + code_scale * cycles;
+      double full = phase0 + cycles, doppler_only = phase0 + dopp * t;
+      int j = (int)fmod(floor(chip), 1023.0);
+      double r = code[j] ? -1.0 : 1.0;
+      double i = nen_gen_sample_i(buf[n]), q = nen_gen_sample_q(buf[n]);
+      double a = 2.0 * M_PI * (full - floor(full)), b = 2.0 * M_PI * (doppler_only - floor(doppler_only));
+      fr += r * (i * cos(a) + q * sin(a));
+      fi += r * (q * cos(a) - i * sin(a));
+      dr += r * (i * cos(b) + q * sin(b));
+      di += r * (q * cos(b) - i * sin(b));
+      tm[4 * m + 0] += 1.0 / per_ms;
+      tm[4 * m + 1] += t / per_ms;
+      tm[4 * m + 2] += t * t / per_ms;
+      tm[4 * m + 3] += t * t * t / per_ms;
+    }
+    double residual = atan2(fi, fr) / (2.0 * M_PI);
+    if (fabs(residual) > worst) worst = fabs(residual);
+    double angle = atan2(di, dr) / (2.0 * M_PI);
+    if (m > 0) turns += round(previous - angle);
+    previous = angle;
+    y[m] = angle + turns;
+    amp[m] = hypot(fr, fi);
+  }
+
+  /* phase noise of one 1 ms correlation, 1 dB allowed for the 4-bit quantizer */
+  double snr = pow(10.0, (cn0 - 1.0) / 10.0) * 1e-3;
+  double sigma = 1.0 / (2.0 * M_PI * sqrt(2.0 * snr));
+  check(worst < 6.0 * sigma, "carrier phase off the closed form by %.4f cycles, limit %.4f", worst, 6.0 * sigma);
+
+  /* cubic fit in u = t / span, so the normal equations stay well conditioned */
+  double span = ms * 1e-3, normal[4][4] = {{0}}, rhs[4] = {0};
+  for (int m = 0; m < ms; m++) {
+    double basis[4];
+    for (int p = 0; p < 4; p++) basis[p] = tm[4 * m + p] / pow(span, p);
+    for (int p = 0; p < 4; p++) {
+      rhs[p] += basis[p] * y[m];
+      for (int q = 0; q < 4; q++) normal[p][q] += basis[p] * basis[q];
+    }
+  }
+  double fit[4], error[4];
+  double saved[4][4];
+  memcpy(saved, normal, sizeof saved);
+  memcpy(fit, rhs, sizeof fit);
+  solve(4, normal, fit);
+  for (int p = 0; p < 4; p++) {
+    double unit[4] = {0};
+    double work[4][4];
+    unit[p] = 1.0;
+    memcpy(work, saved, sizeof work);
+    solve(4, work, unit);
+    error[p] = sigma * sqrt(unit[p]) / pow(span, p);
+    fit[p] /= pow(span, p);
+  }
+  double want[4] = {0.0, 0.0, drate / 2.0, jerk / 6.0};
+  const char *name[4] = {"phase", "frequency", "rate / 2", "jerk / 6"};
+  fit[0] -= floor(fit[0] - want[0] + 0.5);
+  for (int p = 0; p < 4; p++)
+    check(fabs(fit[p] - want[p]) < 5.0 * error[p], "fitted %s %.6g, commanded %.6g, limit %.3g", name[p], fit[p],
+          want[p], 5.0 * error[p]);
+  check(fabs(jerk) / 6.0 * span * span * span > 4.0 * 6.0 * sigma || jerk == 0.0,
+        "jerk too small for the run to see it");
+
+  /* the correlation holds its level, so the code phase follows the Doppler too */
+  double first = 0.0, last = 0.0;
+  for (int m = 0; m < 20; m++) {
+    first += amp[m];
+    last += amp[ms - 1 - m];
+  }
+  check(fabs(20.0 * log10(last / first)) < 0.5, "correlation level moved by %.2f dB over the run",
+        20.0 * log10(last / first));
+
+  free(buf);
+  free(tm);
+  free(y);
+  free(amp);
+  nen_gen_free(g);
+  nen_gen_cfg_free(&cfg);
+}
+
 /* CW and pulsed interference at their set power, AGC off and a fixed gain */
 static void test_gen_interference(const case_t *c) {
   double jn = get(c, "jn", 6.0);
@@ -1269,6 +1407,7 @@ int nen_model_selftest(const char *path, int *checks_out) {
     else if (!strcmp(c.kind, "code")) test_code(&c);
     else if (!strcmp(c.kind, "gen_signal")) test_gen_signal(&c);
     else if (!strcmp(c.kind, "gen_interference")) test_gen_interference(&c);
+    else if (!strcmp(c.kind, "gen_dynamics")) test_gen_dynamics(&c);
     else if (!strcmp(c.kind, "fe")) test_fe(&c);
     else check(0, "unknown case kind %s", c.kind);
     printf("%s %s", failures == before ? "ok  " : "FAIL", copy);
