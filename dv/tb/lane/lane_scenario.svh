@@ -628,6 +628,122 @@
                     Contexts));
   endtask
 
+  // ==========================================================================
+  // TWENTY MILLISECONDS AT FULL SCALE
+  // ==========================================================================
+
+  // Every sample is (-8, -8) and the code is all zeros, so the replica is +1 on every tap and each sample adds
+  // exactly 80 to one rail. The carrier steps slowly through the six table entries with |COS| + |SIN| = 10 of one
+  // quadrant, one quadrant per context, so the four contexts drive I and Q to both signs. The first integration
+  // runs 960,096 samples, which is 20 ms of a sample clock 100 ppm fast.
+  localparam longint FullScaleSamples = 960_096;
+  localparam int     FullScaleStep = 400;  // carrier step, 2^-32 cycle per sample
+  localparam int     FullScaleInput = -8;  // I and Q of every sample, byte 8'h88
+
+  function automatic int table_entry(int k, bit sine);
+    real angle = 2.0 * 3.141592653589793 * (real'(k) + 0.5) / 64.0;
+    return int'(7.0 * (sine ? $sin(angle) : $cos(angle)));
+  endfunction
+
+  task automatic full_scale();
+    chan_cfg_t   cfg[4];
+    longint      start;
+    longint      dump_at;
+    longint      limit;
+    int unsigned words = (1023 + 63) / 64;
+    int unsigned waited = 0;
+    int unsigned worst_checked = 0;
+    int          quadrant_start[4] = '{5, 26, 37, 58};
+    int          direction[4] = '{1, -1, 1, -1};
+
+    // The writer waits for the starts, because with no context enabled it would run far ahead.
+    publish_limit = u_ring.published;
+    publish_lead = 4;
+    publish_interval = 0;
+    flag_permille = 0;
+    constant_sample = 8'h88;
+    start = ((written > longint'(u_ring.published)) ? written : longint'(u_ring.published)) + 1;
+    dump_at = start * 512 + FullScaleSamples;
+    publish_limit = start + 2;
+
+    for (int c = 0; c < 4; c++) begin
+      for (int unsigned w = 0; w < words; w++) begin
+        u_code_ram.load(64 * c + w, 64'h0);
+        nen_model_code_ram_write(int'(64 * c + w), 64'h0);
+      end
+      cfg[c] = '0;
+      cfg[c].code.source = CodeMemory;
+      cfg[c].code.length = CodeChipWidth'(1023);
+      cfg[c].code.memory_base = CodeRamAddrWidth'(64 * c);
+      cfg[c].tap_offset[TapVeryEarly] = 10'sd256;
+      cfg[c].tap_offset[TapEarly] = 10'sd32;
+      cfg[c].tap_offset[TapPrompt] = 10'sd0;
+      cfg[c].tap_offset[TapLate] = -10'sd32;
+      cfg[c].tap_offset[TapVeryLate] = -10'sd256;
+      cfg[c].tap_offset[TapNoise] = 10'sd160;
+      cfg[c].mode = ModeVector;
+      cfg[c].int_periods = 1;
+      // 1/32 chip per sample from chip 687: period 30 closes after 30 x 1023 - 687 = 30,003 chips
+      cfg[c].first_dump_epoch = 30;
+      cfg[c].code_step = CodeFracWidth'(64'd1 << 43);
+      cfg[c].code_chip = 687;
+      cfg[c].carr_step = 32'(direction[c] * FullScaleStep);
+      cfg[c].carr_phase = (direction[c] > 0) ? 32'(quadrant_start[c]) << 26 : (32'(quadrant_start[c] + 1) << 26) - 1;
+      cfg[c].start_block = block_num_t'(start);
+      cfg[c].code_state = model_code_state_at(cfg[c].code, 687 - WindowBehind, 0);
+      watch_dumps[c] = 1'b1;
+      watched_dumps[c].delete();
+      start_context(c, cfg[c]);
+    end
+    publish_limit = 64'h7fff_ffff;
+
+    limit = 3 * FullScaleSamples;
+    for (int c = 0; c < 4; c++) begin
+      while (ctx_enabled[c] && ctx_cursor[c] <= dump_at && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < limit && ctx_enabled[c], $sformatf("full scale: ctx %0d stopped or stuck at %0d", c,
+                                                        ctx_cursor[c]));
+    end
+    for (int c = 0; c < 4; c++) begin
+      stop_context(c);
+      sync(c);
+      watch_dumps[c] = 1'b0;
+    end
+    constant_sample = -1;
+
+    // expected dump from the wipe-off table alone
+    for (int c = 0; c < 4; c++) begin
+      longint sum_i = 0;
+      longint sum_q = 0;
+      longint bound = 80 * FullScaleSamples;
+      dump_t d;
+      for (longint n = 0; n < FullScaleSamples; n++) begin
+        logic [31:0] phase = cfg[c].carr_phase + 32'(longint'(cfg[c].carr_step) * n);
+        int k = int'(phase[31:26]);
+        sum_i += FullScaleInput * table_entry(k, 1'b0) + FullScaleInput * table_entry(k, 1'b1);
+        sum_q += FullScaleInput * table_entry(k, 1'b0) - FullScaleInput * table_entry(k, 1'b1);
+      end
+      check(watched_dumps[c].size() > 0, $sformatf("full scale: no dump of ctx %0d", c));
+      if (watched_dumps[c].size() == 0) continue;
+      d = watched_dumps[c][0];
+      check(longint'(d.index) == dump_at && d.code_epoch == 30 && d.dump_count == 1 && d.flags.valid,
+            $sformatf("full scale ctx %0d: dump at %0d epoch %0d count %0d valid %0d, expected %0d epoch 30", c,
+                      d.index, d.code_epoch, d.dump_count, d.flags.valid, dump_at));
+      check((c % 2 == 0 ? sum_i : sum_q) == ((c == 0 || c == 3) ? -bound : bound),
+            $sformatf("full scale ctx %0d: table sums (%0d, %0d) miss the bound %0d", c, sum_i, sum_q, bound));
+      for (int t = 0; t < Taps; t++) begin
+        check(longint'(d.acc[t].i) == sum_i && longint'(d.acc[t].q) == sum_q,
+              $sformatf("full scale ctx %0d tap %0d: (%0d, %0d), expected (%0d, %0d)", c, t, d.acc[t].i, d.acc[t].q,
+                        sum_i, sum_q));
+        worst_checked += (longint'(c % 2 == 0 ? d.acc[t].i : d.acc[t].q) == (c == 0 || c == 3 ? -bound : bound));
+      end
+    end
+    $display("full scale: %0d of 24 taps at +-80 x %0d = %0d, dump at %0d", worst_checked, FullScaleSamples,
+             80 * FullScaleSamples, dump_at);
+  endtask
+
   task automatic run_scenario();
     fork
       epoch_driver();
@@ -640,4 +756,5 @@
     overrun();
     start_race();
     stop_before_latch();
+    full_scale();
   endtask

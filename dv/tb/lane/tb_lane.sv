@@ -11,7 +11,7 @@ module tb_lane;
   localparam int unsigned Lane = 2;
   localparam int Contexts = 12;
   localparam int BaseChannel = 12 * Lane;
-  localparam longint TbWatchdogCycles = 4_000_000;
+  localparam longint TbWatchdogCycles = 8_000_000;
   localparam int unsigned TbRandomSeed = 32'h1ace_b00c;
   localparam int LateGuard = 24;  // cycles ahead of a dispatch at which a command is never late
   localparam string Band = {"--seed 11 --ca prn=3,cn0=55,dopp=1200,code=17.25 --ca prn=9,cn0=50,dopp=-2400,",
@@ -70,6 +70,7 @@ module tb_lane;
 
   int unsigned flag_permille;        // blocks written with a gap, overflow or blank flag
   band_gen_t   band_generation;      // band generation of new blocks
+  int          constant_sample = -1; // written in place of the generator's samples when not negative
 
   function automatic void write_block(longint block);
     block_flags_t f;
@@ -85,11 +86,14 @@ module tb_lane;
     f = block_flags.exists(block) ? block_flags[block] : '0;
     f.band_gen = band_generation;
     for (int k = 0; k < 512; k++) begin
-      byte unsigned s = nen_gen_dpi_next(generator);
+      byte unsigned s = (constant_sample >= 0) ? 8'(constant_sample) : nen_gen_dpi_next(generator);
       if (f.gap || f.overflow || f.blanked) s = (k % 7 == 0) ? 8'h00 : s;
       u_ring.write_sample(block * 512 + k, s);
       nen_model_ring_write(model_ring, block * 512 + k, s);
     end
+    // long runs drop the samples of blocks the ring has overwritten
+    if (constant_sample >= 0)
+      for (longint n = (block - 64) * 512; n < (block - 63) * 512; n++) u_ring.sample.delete(n);
     u_ring.set_flags(block, f);
     nen_model_ring_flags(model_ring, block, int'(f.gap), int'(f.overflow), int'(f.overrun), int'(f.blanked),
                          int'(f.band_gen));
@@ -166,6 +170,8 @@ module tb_lane;
   int unsigned overruns_seen;
   longint      last_stop_cycle[Contexts];   // last commit, time loss or overrun that flushes the slots
   dump_t       pending_loop[$];
+  bit          watch_dumps[Contexts];     // a scenario keeps the lane's dumps of the context
+  dump_t       watched_dumps[Contexts][$];
   bit          loop_on = 1'b1;
   int          loop_delay_max = 200;
   logic [TagWidth-1:0] foreign[$];
@@ -457,6 +463,7 @@ module tb_lane;
         automatic int c = ctx_of(dump.channel);
         check(c >= 0 && c < Contexts, $sformatf("dump for channel %0d of another lane", dump.channel));
         lane_dumps[c].push_back(dump);
+        if (c >= 0 && c < Contexts && watch_dumps[c]) watched_dumps[c].push_back(dump);
         if (trace) $display("[%0d] dump ch %0d at %0d epoch %0d count %0d mode %s flags %p", cycle, dump.channel,
                             dump.index, dump.code_epoch, dump.dump_count, dump.mode.name(), dump.flags);
         if (dump.mode != ModeVector) pending_loop.push_back(dump);
