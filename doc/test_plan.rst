@@ -91,8 +91,9 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``lane``, ``lane_unit``, ``epoch_unit``
      - ``top_epoch``
    * - Accumulators cannot overflow over 20 ms of full-scale input
-     - Not checked on the RTL. ``dv_model_selftest`` checks the C model only, and no RTL test integrates full-scale
-       input for 20 ms.
+     - ``lane`` (four contexts integrate 960,096 samples of (-8, -8), 20 ms at +100 ppm, with every tap at 80 per
+       sample on I or Q and both signs, bit-exact against the C model and the wipe-off table, the lane's
+       ``AccumulatorNoWrap`` assertions on), ``dv_model_selftest`` (C model)
      - Not checked
    * - PPS fires within one core cycle of its instant, and the reported error is exactly the residual
      - ``time_pps``
@@ -232,9 +233,10 @@ The verification means that the requirements name are checked as follows.
      - ``acq_model``, ``acq_search``, ``acq_trials`` and ``make acq-trials``. The float search takes the points
        that the model's capture produced, so the capture itself is checked only bit-exact against the C model.
    * - NumPy floating-point tracking model
-     - None exists. ``loop_jitter`` uses NumPy for the thermal-noise expressions and the loop noise bandwidths only.
+     - ``loop_jitter``, with ``dv/model/loop_float.py`` against every update of the loop engine and a float loop
+       closed on the same noise. Vector dumps, commits and stale generations are not compared with it.
    * - IF generator at set C/N0, Doppler, dynamics, interference and clock offset
-     - ``dv_model_selftest`` checks C/N0, Doppler, clock offset and interference. Dynamics are not checked.
+     - ``dv_model_selftest`` checks C/N0, Doppler, Doppler rate and jerk, clock offset and interference.
    * - Proof of the lane scheduler at two lanes and three contexts
      - ``make formal`` and ``make formal-ci`` (see Formal and mutants), and the same properties as SVA in
        ``sched_unit``
@@ -278,7 +280,7 @@ Unit tests
    * - ``code_galois``
      - RTL chip sequences against sequences built by galois from the primitive polynomials, C/A PRNs 1 to 32 against the public octal table, L5 and 14-stage pairs.
    * - ``lane``
-     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic.
+     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic, and 20 ms of full-scale input on four contexts whose dumps must reach exactly 80 x 960,096 on every tap without a wrap.
    * - ``lane_unit``
      - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9).
    * - ``sched_unit``
@@ -292,7 +294,15 @@ Unit tests
    * - ``loop_jitter``
      - Closed loop at 45 dB-Hz, 10 ms, 15 Hz third-order PLL and 1 Hz DLL with an early-late spacing of one chip,
        every update bit-exact against the loop model, and the jitter pooled over 8 channels (dumps 200 to 1,999 of
-       2,000 each) within 1 dB of the thermal-noise expressions in NumPy.
+       2,000 each) within 1 dB of the thermal-noise expressions in NumPy. Two more channels run a second-order PLL
+       with a two-quadrant FLL and the same third-order PLL with a four-quadrant FLL, both with second-order DLLs,
+       invalid dumps and a hybrid stretch. Every update of all ten channels is compared with one step of the NumPy
+       float model taken from the fixed-point state before the dump. The tolerance is carried from the chapter's
+       quantization: normalization to 16 bits, CORDIC truncation and residual, rounding of the angles, one 2^-64 floor
+       per gain term and the floors of the corrections, which comes to about one LSB of the carrier correction. The
+       float model also closes the loop on a Python copy of the correlator model with the same noise (replayed first
+       with the engine's updates, which must give every logged dump exactly), and its pooled jitter must lie within
+       1 dB of the expressions and within the linearized quantization bound of the engine's.
    * - ``dv_loop_closure``
      - The generator, front-end, lane and loop models chained without the RTL, with the default taps and loop
        coefficients of the top-level benches (15 Hz third-order PLL, 1 Hz DLL, 1 ms). Two C/A channels at 45 dB-Hz,
@@ -320,7 +330,7 @@ Unit tests
    * - ``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``
      - Self-tests of the RF driver, the AXI4 memory slave and the AXI4-Lite host.
    * - ``dv_model_selftest``
-     - The C model against independent calculations: carrier table, CW tone, C/A correlation peak, NCO continuity, dump timing, 20 ms full scale, codes, front end, loop, generator C/N0.
+     - The C model against independent calculations: carrier table, CW tone, C/A correlation peak, NCO continuity, dump timing, 20 ms full scale, codes, front end, loop, generator C/N0, and the generated carrier phase under Doppler, rate and jerk against the closed form (each 1 ms within six sigma of it, and a cubic fit giving back the rate and jerk within five standard errors).
    * - ``common_slice``, ``common_slice_code``
      - Register slices of both kinds with random valid and ready, resets in mid-traffic, the fastest grant and the
        spacing between grants, and 480 code fills through the grant slice against the code reference.
