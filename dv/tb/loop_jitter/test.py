@@ -289,7 +289,8 @@ def jitter_tolerance(coef, steps, samples):
     carrier correction are white noise of 1/12 LSB^2 at the NCO with a mean of half an LSB, each acting as a phase
     step of one integration's worth of frequency, and the discriminators differ by at most their bound per dump, which
     we take as fully coherent. The rms of a difference bounds the difference of the standard deviations, so
-    |sigma_engine - sigma_float| stays below twice the rms of the floor noise plus the coherent terms.
+    |sigma_engine - sigma_float| stays below twice the rms of the floor noise plus the coherent terms. For the code
+    loop every per-step bound, with the aiding of the carrier bound, is taken as coherent.
     """
     gains = loop_float.coefficients(coef)
     step_response, impulse_response = loop_float.error_responses(gains, samples)
