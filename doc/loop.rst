@@ -459,7 +459,11 @@ The reference model in ``dv/tb/loop_unit`` is written in C from this chapter and
        carrier aiding at early-late spacing d = 1 chip. A C correlator model driven by the RTL updates produces 2,000
        dumps on each of 8 channels with independent noise. Carrier and code jitter are pooled over the 8 channels and
        compared with ``Bn / (C/N0) (1 + 1 / (2 T C/N0))`` rad^2 and the early-minus-late power expression
-       ``Bn d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))`` chip^2. Both must be within 1 dB.
+       ``Bn d / (2 C/N0) (1 + 2 / ((2 - d) T C/N0))`` chip^2. Both must be within 1 dB. Two more channels run a
+       second-order PLL, both FLL discriminators, second-order DLLs, invalid dumps and a hybrid stretch outside the
+       pool. Every update of the ten channels is compared with one step of a NumPy floating-point model of this
+       chapter's discriminators and filters, taken from the fixed-point state before the dump, within a bound carried
+       from the quantization above (about one LSB of the carrier correction).
 
 We pool channels because a 1 Hz loop observed for 20 s gives only about 40 independent code-error samples, which
 leaves a single channel's code jitter uncertain by about 0.6 dB (one sigma). Pooling 8 channels brings that to about
