@@ -29,7 +29,8 @@ module tb_top;
     ScenarioAcq,
     ScenarioEpoch,
     ScenarioLock,
-    ScenarioRegsMap
+    ScenarioRegsMap,
+    ScenarioCodes
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -57,8 +58,9 @@ module tb_top;
       "epoch": scenario = ScenarioEpoch;
       "lock": scenario = ScenarioLock;
       "regs_map": scenario = ScenarioRegsMap;
+      "codes": scenario = ScenarioCodes;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock or regs_map)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, regs_map or codes)",
              name);
     endcase
   end
@@ -110,5 +112,6 @@ module tb_top;
   `include "top_epoch.svh"
   `include "top_lock.svh"
   `include "regs_map.svh"
+  `include "top_codes.svh"
 
 endmodule

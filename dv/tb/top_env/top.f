@@ -11,6 +11,7 @@
 +incdir+dv/tb/top_epoch
 +incdir+dv/tb/top_lock
 +incdir+dv/tb/regs_map
++incdir+dv/tb/top_codes
 -f rtl/nen_top.f
 -f dv/model/nen_model.f
 dv/model/nen_model_time.c
