@@ -116,16 +116,21 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
        applies the update, which must start at the dump sample
    * - Scalar loops in hardware, vector tracking through the host's NCO base, hybrid mode
      - ``loop_unit``, ``dv_loop_xcheck``, ``lane``
-     - ``top_50ms``, ``top_reset``, ``top_axi``, ``top_smoke``, ``top_cmds`` (switch to hybrid)
+     - ``top_50ms``, ``top_reset``, ``top_axi``, ``top_smoke``, ``top_cmds`` (switch to hybrid), ``top_codes``
+       (scalar and hybrid channels on both bands)
    * - CORDIC atan2 Costas and normalized early-minus-late discriminators
      - ``loop_unit``, ``dv_loop_xcheck``
      - Every scenario with closed loops (default coefficients)
    * - FLL cross-dot discriminator
      - ``loop_unit``, ``dv_loop_xcheck``
-     - Not checked at the top. The top-level coefficients leave the FLL gains at zero.
+     - ``top_codes``: three FLL-assisted channels, one of them four-quadrant, dumps bit-exact closed-loop. The
+       four-quadrant one starts 400 Hz off its signal, and the model's carrier correction at the end must have
+       removed at least half of that. The other scenarios leave the FLL gains at zero.
    * - Second- and third-order loop filters
      - ``loop_unit``, ``dv_loop_xcheck``
-     - Third-order PLL and first-order DLL only. Second-order filters are not checked at the top.
+     - ``top_codes``: second-order PLLs on five channels, third-order PLLs with FLL assist on two, and
+       second-order DLLs on the four scalar ones, dumps bit-exact closed-loop. The other scenarios run the
+       third-order PLL and first-order DLL.
    * - Noise correlator at an autocorrelation null, C/N0
      - ``lock_unit`` (within 1 dB)
      - ``top_lock`` (bit-exact against the lock reference on two-dump windows). The 1 dB limit is met only by the
@@ -144,13 +149,20 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - C/A channels of ``top_50ms``, ``top_r1``, ``top_lock`` and others, dumps bit-exact
    * - Gold-code LFSR pairs up to 14 stages with programmable taps, initial states and length
      - ``code_galois``, ``code_fill``, ``common_slice_code``
-     - 10-stage C/A and 7-stage 127-chip pairs. 14-stage pairs are not checked at the top.
+     - 10-stage C/A and 7-stage 127-chip pairs, and in ``top_codes`` three 14-stage pairs on two feedback
+       pairs: 1,023 chips at 2.046 Mchip/s with G2 restarted at 700 (band 0), and 2,046 chips at 10.23 Mchip/s with
+       G1 restarted at 1,900 or G2 at 1,500 and single- or two-stage G2 outputs (band 1). The generator's chips are
+       stepped from the code chapter in the bench, apart from the model.
    * - Shared memory-code RAM
      - ``code_ram``, ``code_fill``
-     - ``top_smoke`` (a memory-code channel and the code RAM window)
+     - ``top_smoke`` (a memory-code channel and the code RAM window), ``top_codes`` (a 511-chip memory code with
+       a secondary code from the same RAM)
    * - Secondary codes and subcarrier loaded by software
      - ``code_fill``, ``lane``, ``lane_unit``
-     - Not checked at the top
+     - ``top_codes``: the L5 Neuman-Hofman 10 on a 14-stage pair and a 25-chip E1-C code on a memory code, both
+       written through the code RAM window, and the BOC(1,1) pattern 0x00FF on the memory code, dumps bit-exact.
+       Prompt power above early and late checks the wipe-off apart from the model on the subcarrier channels and
+       on the secondary-code channel that integrates two periods.
    * - The RTL hard-codes no code other than GPS L1 C/A
      - Not checked
      - Not checked
@@ -394,6 +406,17 @@ Unit tests
        phases exact, fills only inside the burst), a band-1 reset with epoch 4 open (band 1 lost in epochs 4 to 7
        while band 0 completes, back after the next commit), a schedule cut, and a scalar to vector switch of channel
        13 through the command registers between epochs 2 and 3.
+   * - ``top_codes``
+     - Scenario ``+scenario=codes`` of the shared top-level bench. Seven channels tracked closed-loop for 2.4 ms on
+       signals from the IF generator whose codes are loaded by software: on band 0 (+100 ppm) an E1-C-like BOC(1,1)
+       memory code of 511 chips with a 25-chip secondary code, early and late taps a quarter chip from the prompt,
+       and a 14-stage pair at 2.046 Mchip/s, and on band 1 (-100 ppm) two L5-like 14-stage pairs at 10.23 Mchip/s,
+       one with the Neuman-Hofman 10 secondary code integrated over two periods. Scalar and hybrid channels on both
+       bands with second- and third-order PLLs, FLL assist (two- and four-quadrant) and second-order DLLs, some
+       started off the signal in code phase or carrier frequency. Every dump record read from the ring while the
+       bands run, with no sequence gap, drop or stale dump, bit-exact against the lane and loop models run
+       closed-loop, the prompt above early, late and four times the noise tap from the second dump on, the code
+       RAM words read back, the model's chips equal to the generator's, and the FLL pull-in of channel 55.
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
@@ -438,6 +461,9 @@ delays than its old bench did.
    * - ``top_acq``
      - ``+scenario=acq``
      - ``dv/tb/top_acq/top_acq.svh``
+   * - ``top_codes``
+     - ``+scenario=codes``
+     - ``dv/tb/top_codes/top_codes.svh``
 
 Formal and mutants
 ------------------
