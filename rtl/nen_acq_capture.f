@@ -1,0 +1,6 @@
+// top: nen_acq_capture
+rtl/nen_pkg.sv
+rtl/acq/nen_acq_pkg.sv
+rtl/acq/nen_acq_rot_table.sv
+rtl/acq/nen_acq_rot.sv
+rtl/acq/nen_acq_capture.sv

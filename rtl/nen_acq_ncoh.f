@@ -1,0 +1,7 @@
+// top: nen_acq_ncoh
+rtl/nen_pkg.sv
+rtl/acq/nen_acq_pkg.sv
+rtl/common/nen_ram_pkg.sv
+rtl/common/nen_ram_sp.sv
+rtl/acq/nen_acq_rmw.sv
+rtl/acq/nen_acq_ncoh.sv
