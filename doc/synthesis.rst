@@ -427,7 +427,8 @@ Layout of the units
 Every unit is laid out with the one flow configuration and constraint file, each as ``make pnr BLOCK=<unit>``. The
 runs go as a queue, smallest first, one at a time on two cores, because detailed routing needs about 10 GB per
 30,000 cells and shares the machine with simulation builds. A lane (about 104,000 cells) is too large for one
-layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cells) goes at ``NEN_CFG_SMALL``.
+layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cells) goes as its sub-units, because
+the reduced configuration does not reach its transforms and RAMs (see below).
 
 .. list-table:: How each block is laid out
    :header-rows: 1
@@ -481,12 +482,116 @@ layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cel
      - whole
      - 55,270
    * - ``nen_acq``
-     - reduced, ``make pnr BLOCK=nen_acq CFG=NEN_CFG_SMALL``
-     - not yet synthesized at that size
+     - as its sub-units, listed in the acquisition table below
+     - 378,363 at full size (not yet synthesized at ``NEN_CFG_SMALL``)
 
 The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
 sub-unit and are not laid out on their own. The ``nen_code_ram`` count is the synthesis step of its layout run, after
 the code RAM took its write flag and data from the host port alone (4,177 cells before, in the unit builds above).
+
+The reduced configuration hardly shrinks the acquisition unit. Both transforms, the snapshot RAM, the code spectrum
+and the two sums are sized by the constants of ``nen_acq_pkg`` (8,192 points and a snapshot of 32,768 points), and no
+module reads ``CFG.fft_max_points``. ``CFG`` reaches only the register block (queue depth, and the snapshot limit of
+the legality check) and the capture (band count). We therefore lay the unit out as its sub-units, each from its own
+build file ``rtl/<sub-unit>.f`` and with its own ports. ``nen_acq_regs`` and ``nen_acq_capture`` take ``CFG`` and go
+at ``NEN_CFG_SMALL``. The others have no ``CFG`` parameter and go at their defaults, which are the parameters that
+``nen_acq`` gives them. Setup slack is in ps, at the slow corner with ideal clocks.
+
+.. list-table:: Acquisition sub-units
+   :header-rows: 1
+
+   * - sub-unit
+     - contents
+     - way
+     - cells after synthesis
+     - macros
+     - ``clk_i`` setup, WC
+     - measured by
+   * - ``nen_acq_regs``
+     - registers, job queue, interrupt
+     - ``NEN_CFG_SMALL``
+     - 10,687
+     - none
+     - 1,071.7
+     - ``make synth SYNTH_BLOCKS=nen_acq_regs CFG=NEN_CFG_SMALL``
+   * - ``nen_acq_capture``
+     - ring port, mixing, resampler, requantizer
+     - ``NEN_CFG_SMALL``
+     - 9,581
+     - none
+     - 966.1
+     - ``make synth SYNTH_BLOCKS=nen_acq_capture CFG=NEN_CFG_SMALL``
+   * - ``nen_acq_wipe``
+     - snapshot RAM, carrier wipe
+     - defaults
+     - 7,301
+     - 4 ``fakeram7_256x256``
+     - 1,529.3
+     - ``make synth SYNTH_BLOCKS=nen_acq_wipe``
+   * - ``nen_acq_replica``
+     - code replica with its code generator
+     - defaults
+     - 7,604
+     - none
+     - 1,370.6
+     - ``make synth SYNTH_BLOCKS=nen_acq_replica``
+   * - ``nen_acq_fft``
+     - forward transform
+     - defaults
+     - 144,169
+     - 21 ``fakeram_256x64``, 3 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``, 5 ``fakeregfile_32x46``
+     - 965.4
+     - ``make synth SYNTH_BLOCKS=nen_acq_fft``
+   * - ``nen_acq_spec``
+     - code spectrum RAM, product with each data spectrum
+     - defaults
+     - 16,882
+     - 4 ``fakeram7_256x256``
+     - 1,270.6
+     - ``make synth SYNTH_BLOCKS=nen_acq_spec``
+   * - ``nen_acq_coh``
+     - coherent sums
+     - defaults
+     - 6,948
+     - 20 ``fakeram_256x64``
+     - 1,050.1
+     - ``make synth SYNTH_BLOCKS=nen_acq_coh``
+   * - ``nen_acq_ncoh``
+     - squared magnitudes, non-coherent sums
+     - defaults
+     - 5,986
+     - 4 ``fakeram7_2048x39``
+     - 1,491.7
+     - ``make synth SYNTH_BLOCKS=nen_acq_ncoh``
+   * - ``nen_acq_peak``
+     - sorted lag list, peak and second peak, bin table, best bin, noise
+     - defaults
+     - 42,453
+     - none
+     - 1,079.1
+     - ``make synth SYNTH_BLOCKS=nen_acq_peak``
+   * - ``nen_acq_record``
+     - detection test, bin and result records
+     - defaults
+     - 8,173
+     - none
+     - 1,486.4
+     - ``make synth SYNTH_BLOCKS=nen_acq_record``
+
+Two sub-units are past the 40,000 cells of one layout. The FFT engine is built for 8,192 points whatever the
+configuration, and its stages and twiddle multipliers take parameters that the one flow configuration does not set,
+so it can be neither reduced nor split without a change to the RTL or to the flow configuration. The peak search is
+just past the limit, and 6,592 of its 7,581 flops are the bin table (64 entries of 103 bits). The FFT engine took
+17 minutes to synthesize on one core, every other sub-unit less than three.
+
+Some parts of the unit have no build of their own and are not laid out:
+
+* the inverse transform, a second ``nen_acq_fft`` with its multipliers ahead of their stages (``Inverse`` set, a
+  parameter that the flow does not pass)
+* the job sequencing, snapshot state and search cycle counter of ``nen_acq``
+* the sequencing of ``nen_acq_search``
+
+The paths between the sub-units are timed only in the synthesis of the whole unit.
 
 .. list-table:: Routed blocks (``make pnr BLOCK=<unit>``, each whole)
    :header-rows: 1
