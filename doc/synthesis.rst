@@ -489,10 +489,11 @@ The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (abo
 sub-unit and are not laid out on their own. The ``nen_code_ram`` count is the synthesis step of its layout run, after
 the code RAM took its write flag and data from the host port alone (4,177 cells before, in the unit builds above).
 
-The reduced configuration hardly shrinks the acquisition unit. Both transforms, the snapshot RAM, the code spectrum
+The reduced configuration does not shrink the acquisition unit. Both transforms, the snapshot RAM, the code spectrum
 and the two sums are sized by the constants of ``nen_acq_pkg`` (8,192 points and a snapshot of 32,768 points), and no
-module reads ``CFG.fft_max_points``. ``CFG`` reaches only the register block (queue depth, and the snapshot limit of
-the legality check) and the capture (band count). We therefore lay the unit out as its sub-units, each from its own
+module reads ``CFG.fft_max_points``. ``CFG`` reaches only the register block (band count, queue depth and the
+snapshot limit of the legality check) and the capture (band count). Of these, ``NEN_CFG_SMALL`` changes only the
+snapshot limit, from 32,768 to 4,096 points. We therefore lay the unit out as its sub-units, each from its own
 build file ``rtl/<sub-unit>.f`` and with its own ports. ``nen_acq_regs`` and ``nen_acq_capture`` take ``CFG`` and go
 at ``NEN_CFG_SMALL``. The others have no ``CFG`` parameter and go at their defaults, which are the parameters that
 ``nen_acq`` gives them. Setup slack is in ps, at the slow corner with ideal clocks.
