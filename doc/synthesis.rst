@@ -28,8 +28,10 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
 ``CFG`` names a configuration in ``nen_pkg`` that replaces the top module's ``CFG`` parameter. The flow hands it to
 the slang frontend as a top-level parameter override (the flow's ``VERILOG_TOP_PARAMS``), so a reduced build runs the
 same sources and build file as the full one, with no wrapper. ``NEN_CFG_SMALL`` has two bands of one lane each, two
-contexts per lane (four channels), 1,024-point transforms and a 4,096-sample snapshot. Every other field is the
-default.
+contexts per lane (four channels), and a 4,096-sample snapshot limit. Every other field is the default. The
+acquisition unit takes its transform sizes and its snapshot RAM from its own package (8,192 points and 32,768
+samples) and reads neither ``fft_max_points`` nor the snapshot size, so at ``NEN_CFG_SMALL`` only its job check
+refuses snapshots above 4,096 samples, and the unit is full size.
 
 Targets
 -------

@@ -50,8 +50,9 @@ package nen_pkg;
       lane_dump_depth: 4
   };
 
-  // Two lanes of two contexts and 1,024-point transforms, small enough for one layout and a
-  // gate-level run of the top
+  // Two lanes of two contexts for reduced layouts and the gate-level run of the top. The
+  // acquisition unit keeps its own transform and snapshot sizes, so only its job check follows
+  // the smaller snapshot limit here.
   localparam nen_cfg_t NEN_CFG_SMALL = '{
       bands: 2,
       lanes_per_band: 1,
