@@ -29,6 +29,7 @@ module tb_top;
     ScenarioAcq,
     ScenarioEpoch,
     ScenarioLock,
+    ScenarioFe,
     ScenarioRegsMap
   } scenario_e;
 
@@ -56,9 +57,10 @@ module tb_top;
       "acq": scenario = ScenarioAcq;
       "epoch": scenario = ScenarioEpoch;
       "lock": scenario = ScenarioLock;
+      "fe": scenario = ScenarioFe;
       "regs_map": scenario = ScenarioRegsMap;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock or regs_map)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe or regs_map)",
              name);
     endcase
   end
@@ -109,6 +111,7 @@ module tb_top;
   `include "top_acq.svh"
   `include "top_epoch.svh"
   `include "top_lock.svh"
+  `include "top_fe.svh"
   `include "regs_map.svh"
 
 endmodule

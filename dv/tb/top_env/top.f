@@ -10,6 +10,7 @@
 +incdir+dv/tb/top_acq
 +incdir+dv/tb/top_epoch
 +incdir+dv/tb/top_lock
++incdir+dv/tb/top_fe
 +incdir+dv/tb/regs_map
 -f rtl/nen_top.f
 -f dv/model/nen_model.f
