@@ -9,7 +9,8 @@
     // Band 0 carries the short code with alternating data bits. Band 1 carries it without data at a
     // fixed generator gain, with radar-like pulses far above the noise and two stretches of RF valid low.
     localparam int unsigned BitPeriod = 4;  // code periods per data bit, and dumps per bit of the slip channel
-    localparam longint SlipTarget = 55_000;  // the half-cycle command falls on the first mid-bit epoch after it
+    localparam longint SyncBy = 90_000;  // band-0 sample by which the lock reference must declare bit sync
+    localparam longint CommandAhead = 6_000;  // samples from the push of the command to its sample
     localparam logic [15:0] SlipTag = 16'h5A17;
     localparam int unsigned GapCount = 2;
     localparam longint GapAt[GapCount] = '{40_000, 80_100};  // the second one spans a block boundary
@@ -65,6 +66,18 @@
       logic [15:0] windows;
       bank_t       counts;
     } fe_stats_t;
+
+    // A failed comparison is counted and the run goes on, so one run reports every difference. The
+    // scenario fails at its end if any was counted.
+    int unsigned failures;
+
+    function automatic void soft_check(bit ok, string what);
+      checks++;
+      if (!ok) begin
+        failures++;
+        if (failures <= 40) $display("[cycle %0d] FAILED: %s", cycle, what);
+      end
+    endfunction
 
     // ==========================================================================
     // FRONT-END MODEL
@@ -125,10 +138,11 @@
 
     function automatic void compare_bank(int b, logic [15:0] windows, bank_t counts, string when);
       longint key = (longint'(b) << 32) | longint'(windows);
-      check(windows != 0, $sformatf("band %0d %s: no histogram window published", b, when));
-      check(agc_bank.exists(key), $sformatf("band %0d %s: window %0d never published by the model", b, when, windows));
+      soft_check(windows != 0, $sformatf("band %0d %s: no histogram window published", b, when));
+      soft_check(agc_bank.exists(key), $sformatf("band %0d %s: window %0d never published by the model", b, when, windows));
+      if (!agc_bank.exists(key)) return;
       for (int j = 0; j < 2 * AgcBins; j++) begin
-        check(counts[j] == agc_bank[key][j], $sformatf(
+        soft_check(counts[j] == agc_bank[key][j], $sformatf(
               "band %0d %s: window %0d rail %0d bin %0d counts %0d, model %0d", b, when, windows, j / AgcBins,
               j % AgcBins, counts[j], agc_bank[key][j]));
       end
@@ -157,15 +171,15 @@
       low = model_stats(b);
       feed_band(b, last);
       high = model_stats(b);
-      check(hw.gaps >= low.gaps && hw.gaps <= high.gaps, $sformatf(
+      soft_check(hw.gaps >= low.gaps && hw.gaps <= high.gaps, $sformatf(
             "band %0d held gaps %0d, model %0d to %0d between %0d and %0d", b, hw.gaps, low.gaps, high.gaps, first, last));
-      check(hw.blanked >= low.blanked && hw.blanked <= high.blanked, $sformatf(
+      soft_check(hw.blanked >= low.blanked && hw.blanked <= high.blanked, $sformatf(
             "band %0d held blanked %0d, model %0d to %0d between %0d and %0d", b, hw.blanked, low.blanked, high.blanked,
             first, last));
-      check(hw.windows >= low.windows && hw.windows <= high.windows, $sformatf(
+      soft_check(hw.windows >= low.windows && hw.windows <= high.windows, $sformatf(
             "band %0d held window count %0d, model %0d to %0d between %0d and %0d", b, hw.windows, low.windows,
             high.windows, first, last));
-      check(hw.overflows == low.overflows && hw.restarts == 0, $sformatf(
+      soft_check(hw.overflows == low.overflows && hw.restarts == 0, $sformatf(
             "band %0d held overflows %0d restarts %0d, model %0d and 0", b, hw.overflows, hw.restarts, low.overflows));
       compare_bank(b, hw.windows, hw.counts, $sformatf("snapshot near %0d", last));
       $display("[cycle %0d] band %0d snapshot between %0d and %0d: %0d gaps, %0d blanked, window %0d", cycle, b, first,
@@ -181,7 +195,7 @@
       feed_band(b, edges - 1);
       want = model_stats(b);
       read_stats(b, hw);
-      check(hw.gaps == want.gaps && hw.overflows == want.overflows && hw.blanked == want.blanked &&
+      soft_check(hw.gaps == want.gaps && hw.overflows == want.overflows && hw.blanked == want.blanked &&
             hw.restarts == want.restarts && hw.windows == want.windows, $sformatf(
             "band %0d stopped after %0d edges: gaps %0d overflows %0d blanked %0d restarts %0d windows %0d, model %0d %0d %0d %0d %0d",
             b, edges, hw.gaps, hw.overflows, hw.blanked, hw.restarts, hw.windows, want.gaps, want.overflows,
@@ -190,13 +204,13 @@
       if (b == 1) begin
         longint gaps = 0;
         for (int g = 0; g < GapCount; g++) gaps += GapLength[g];
-        check(longint'(hw.gaps) == gaps && hw.blanked != 0, $sformatf(
+        soft_check(longint'(hw.gaps) == gaps && hw.blanked != 0, $sformatf(
               "band 1: %0d gap samples, %0d driven with RF valid low, %0d blanked", hw.gaps, gaps, hw.blanked));
       end else begin
-        check(hw.gaps == 0 && hw.blanked == 0, $sformatf("band 0: %0d gaps, %0d blanked", hw.gaps, hw.blanked));
+        soft_check(hw.gaps == 0 && hw.blanked == 0, $sformatf("band 0: %0d gaps, %0d blanked", hw.gaps, hw.blanked));
       end
       rd(band_reg(b, RegFeDropped), data);
-      check(longint'(data) == first_index[b], $sformatf(
+      soft_check(longint'(data) == first_index[b], $sformatf(
             "band %0d dropped %0d entries after its start", b, longint'(data) - first_index[b]));
       $display("band %0d after %0d samples: %0d gaps, %0d blanked, %0d histogram windows, all as the model", b,
                edges - 1, hw.gaps, hw.blanked, hw.windows);
@@ -288,7 +302,7 @@
         dump_t d = model_dump[lock_order.pop_front()];
         outcome_t o = reference_dump(d);
         if (o.sync) begin
-          check(int'(d.channel) == SlipChannel && sync_index < 0, $sformatf(
+          soft_check(int'(d.channel) == SlipChannel && sync_index < 0, $sformatf(
                 "lock reference declares bit sync on channel %0d at %0d", d.channel, d.index));
           sync_index = longint'(d.index);
           $display("lock reference: bit sync of channel %0d at %0d", d.channel, d.index);
@@ -306,6 +320,22 @@
       end
     endfunction
 
+    // Dumps of a track in host memory against the model's, in order.
+    function automatic void match_track(int k);
+      while (chans[k].hw.size() > 0 && chans[k].want.size() > 0) begin
+        dump_t got = chans[k].hw.pop_front();
+        dump_t want = chans[k].want.pop_front();
+        soft_check(got.channel == want.channel && got.generation == want.generation && got.mode == want.mode &&
+                   got.index == want.index && got.dump_count[7:0] == want.dump_count[7:0] &&
+                   got.flags == want.flags && got.acc == want.acc, $sformatf(
+                   "channel %0d dump %0d at %0d: flags %p P (%0d, %0d), model at %0d flags %p P (%0d, %0d)",
+                   chans[k].channel, chans[k].matched, got.index, got.flags, got.acc[TapPrompt].i,
+                   got.acc[TapPrompt].q, want.index, want.flags, want.acc[TapPrompt].i, want.acc[TapPrompt].q));
+        chans[k].dump_index.push_back(longint'(want.index));
+        chans[k].matched++;
+      end
+    endfunction
+
     // Dumps in host memory against the lane and loop models, up to the newest published blocks.
     task automatic catch_up();
       longint pub[Bands];
@@ -318,7 +348,7 @@
         model_run(k, (pub[chans[k].band] + 1) * 512);
         foreach (chans[k].want[j])
           model_dump[dump_key(int'(chans[k].want[j].channel), longint'(chans[k].want[j].index))] = chans[k].want[j];
-        compare_track(k);
+        match_track(k);
       end
       feed_lock();
     endtask
@@ -333,9 +363,9 @@
     task automatic compare_lock(logic [31:0] offset, string what);
       logic [31:0] data;
       longint want = nen_model_lock_register(lock_ref, int'(offset));
-      check(want >= 0, $sformatf("no reference value for offset %h", offset));
+      soft_check(want >= 0, $sformatf("no reference value for offset %h", offset));
       rd(TrackBlock + offset, data);
-      check(data == 32'(want), $sformatf("%s: %h, lock reference %h", what, data, 32'(want)));
+      soft_check(data == 32'(want), $sformatf("%s: %h, lock reference %h", what, data, 32'(want)));
     endtask
 
     task automatic compare_lock_all();
@@ -352,7 +382,7 @@
         compare_lock(TrackSlipStatus + 4 * w, $sformatf("slip status %0d", w));
       end
       compare_lock(TrackIntPending, "tracking pending");
-      check(irq[IrqTrack] == (nen_model_lock_register(lock_ref, int'(TrackIntPending)) != 0), $sformatf(
+      soft_check(irq[IrqTrack] == (nen_model_lock_register(lock_ref, int'(TrackIntPending)) != 0), $sformatf(
             "tracking interrupt %0d, pending %h in the reference", irq[IrqTrack],
             nen_model_lock_register(lock_ref, int'(TrackIntPending))));
     endtask
@@ -374,18 +404,19 @@
           got[2*beat]   = r[beat][63:0];
           got[2*beat+1] = r[beat][127:64];
         end
-        check(r[2] == '0 && r[3] == '0, $sformatf("bits record %0d: beats 2 and 3 not zero", count));
-        check(r[0][31:16] == 16'(count), $sformatf("bits record %0d has sequence %0d", count, r[0][31:16]));
-        check(count < want_records.size(), $sformatf("bits record %0d not in the lock reference", count));
+        soft_check(r[2] == '0 && r[3] == '0, $sformatf("bits record %0d: beats 2 and 3 not zero", count));
+        soft_check(r[0][31:16] == 16'(count), $sformatf("bits record %0d has sequence %0d", count, r[0][31:16]));
+        soft_check(count < want_records.size(), $sformatf("bits record %0d not in the lock reference", count));
+        if (count >= want_records.size()) break;
         got[0][31:16] = '0;
         for (int w = 0; w < 4; w++) begin
-          check(got[w] == want_records[count][w], $sformatf(
+          soft_check(got[w] == want_records[count][w], $sformatf(
                 "bits record %0d word %0d: %h, lock reference %h", count, w, got[w], want_records[count][w]));
         end
         count++;
         ring_rd[3] = (ring_rd[3] + 64) % size;
       end
-      check(count == want_records.size() && count > 0, $sformatf(
+      soft_check(count == want_records.size() && count > 0, $sformatf(
             "%0d bits records in host memory, lock reference %0d", count, want_records.size()));
     endtask
 
@@ -410,7 +441,7 @@
         longint index = chans[k].dump_index[j];
         dump_t d = model_dump[dump_key(chans[k].channel, index)];
         bit touched = (chans[k].band == 1) && gap_in_blocks(first / 512, (index - 1) / 512);
-        check(d.flags.gap == touched && d.flags.valid == !touched && !d.flags.overflow && !d.flags.overrun,
+        soft_check(d.flags.gap == touched && d.flags.valid == !touched && !d.flags.overflow && !d.flags.overrun,
               $sformatf("channel %0d dump at %0d (samples from %0d): gap %0d valid %0d, rule gives gap %0d",
                         chans[k].channel, index, first, d.flags.gap, d.flags.valid, touched));
         if (touched) flagged++;
@@ -423,11 +454,11 @@
     // SLIP COMMAND
     // ==========================================================================
     // First band-0 sample at which the generator's code phase of the signal has reached the period.
-    function automatic longint period_start(longint period);
+    function automatic longint period_start(longint period, longint near);
       real target = 127.0 * real'(period);
-      real chips = nen_gen_dpi_code_phase(u_rf0.generator, 0, SlipTarget);
-      real rate = (nen_gen_dpi_code_phase(u_rf0.generator, 0, SlipTarget + 10_000) - chips) / 10_000.0;
-      longint k = SlipTarget + longint'($floor((target - chips) / rate));
+      real chips = nen_gen_dpi_code_phase(u_rf0.generator, 0, near);
+      real rate = (nen_gen_dpi_code_phase(u_rf0.generator, 0, near + 10_000) - chips) / 10_000.0;
+      longint k = near + longint'($floor((target - chips) / rate));
       while (nen_gen_dpi_code_phase(u_rf0.generator, 0, k) >= target) k--;
       while (nen_gen_dpi_code_phase(u_rf0.generator, 0, k) < target) k++;
       return k;
@@ -501,25 +532,31 @@
       bands_up();
       $display("[cycle %0d] bands running from %0d and %0d", cycle, first_index[0], first_index[1]);
 
-      // Half a cycle of carrier phase on the slip channel at the first epoch after SlipTarget that lies in
-      // the middle of a data bit, when bit sync has long been declared.
-      period = longint'($ceil(nen_gen_dpi_code_phase(u_rf0.generator, 0, SlipTarget) / 127.0));
-      while (period % longint'(BitPeriod) != 2) period++;
-      command.channel = channel_t'(SlipChannel);
-      command.tag = SlipTag;
-      command.index = sample_index_t'(period_start(period));
-      command.carr_adjust = 32'sh8000_0000;
-      $display("half-cycle command at %0d, start of code period %0d", command.index, period);
-
       run_to(PollAt[0]);
       for (int b = 0; b < Bands; b++) snapshot_poll(b);
 
+      // Once the lock reference has declared bit sync, half a cycle of carrier phase on the slip channel
+      // at the first code epoch in the middle of a data bit that leaves time for the push. The generator's
+      // bits change at every fourth epoch, at periods 0, 4, 8 and so on.
+      while (sync_index < 0 && u_rf0.index < SyncBy) run_to(u_rf0.index + 1);
+      soft_check(sync_index >= 0, $sformatf("no bit sync in the lock reference by band-0 sample %0d", SyncBy));
+      begin
+        longint near = u_rf0.index + CommandAhead;
+        period = longint'($ceil(nen_gen_dpi_code_phase(u_rf0.generator, 0, near) / 127.0));
+        while (period % longint'(BitPeriod) != 2) period++;
+        command.channel = channel_t'(SlipChannel);
+        command.tag = SlipTag;
+        command.index = sample_index_t'(period_start(period, near));
+        command.carr_adjust = 32'sh8000_0000;
+      end
+      $display("[cycle %0d] half-cycle command at %0d, start of code period %0d, band 0 at %0d", cycle,
+               command.index, period, u_rf0.index);
+
       // no slip flagged ahead of the command
-      run_to(longint'(command.index) - 6000);
       rd(TrackBlock + TrackSlipStatus, data);
-      check(data == 0, $sformatf("slip status %h before the half-cycle command", data));
+      soft_check(data == 0, $sformatf("slip status %h before the half-cycle command", data));
       rd(TrackBlock + TrackIntPending, data);
-      check(data[3] == 1'b0 && irq[IrqTrack] == 1'b0, $sformatf("tracking pending %h before the command", data));
+      soft_check(data[3] == 1'b0 && irq[IrqTrack] == 1'b0, $sformatf("tracking pending %h before the command", data));
       check(model_command(chans[slip_track].model, command) == 0, "model refused the half-cycle command");
       push_command(command);
 
@@ -546,64 +583,71 @@
         longint pub[Bands];
         for (int b = 0; b < Bands; b++) published(b, pub[b]);
         foreach (chans[j]) begin
-          chans[j].complete = pub[chans[j].band] * 512;
-          finish_track(j);
+          soft_check(chans[j].hw.size() == 0, $sformatf("channel %0d: %0d dumps in host memory beyond the model",
+                                                        chans[j].channel, chans[j].hw.size()));
+          foreach (chans[j].want[n]) begin
+            soft_check(longint'(chans[j].want[n].index) >= pub[chans[j].band] * 512, $sformatf(
+                       "channel %0d: model dump at %0d missing from host memory", chans[j].channel,
+                       chans[j].want[n].index));
+          end
         end
       end
-      check(lock_order.size() == 0, $sformatf("%0d dumps never reached the lock reference", lock_order.size()));
+      soft_check(lock_order.size() == 0, $sformatf("%0d dumps never reached the lock reference", lock_order.size()));
       foreach (chans[j]) begin
         int unsigned flagged;
         int unsigned blanked;
         check_gap_rule(j, flagged, blanked);
         gap_dumps += flagged;
         blanked_dumps += blanked;
-        check(chans[j].matched >= 8, $sformatf("channel %0d: only %0d dumps", chans[j].channel, chans[j].matched));
+        soft_check(chans[j].matched >= 8, $sformatf("channel %0d: only %0d dumps", chans[j].channel, chans[j].matched));
         $display("channel %0d (band %0d, %s): %0d dumps bit-exact, %0d with a gap, %0d with blanked samples",
                  chans[j].channel, chans[j].band, chans[j].cfg.mode.name(), chans[j].matched, flagged, blanked);
-        if (chans[j].band == 1) check(flagged > 0, $sformatf("channel %0d: no dump with a gap", chans[j].channel));
+        if (chans[j].band == 1) soft_check(flagged > 0, $sformatf("channel %0d: no dump with a gap", chans[j].channel));
       end
-      check(blanked_dumps > 0, "no dump with blanked samples");
+      soft_check(blanked_dumps > 0, "no dump with blanked samples");
 
       // command outcome in hardware and model
       pop_outcomes();
-      check(outcome_of.exists(int'(SlipTag)) && outcome_of[int'(SlipTag)].status == CmdApplied &&
+      soft_check(outcome_of.exists(int'(SlipTag)) && outcome_of[int'(SlipTag)].status == CmdApplied &&
                 outcome_of[int'(SlipTag)].index == command.index, "half-cycle command not applied at its sample");
       begin
         int tag;
         int status;
         longint index;
-        check(nen_model_outcome_pop(chans[slip_track].model, tag, status, index) != 0 && tag == int'(SlipTag) &&
+        soft_check(nen_model_outcome_pop(chans[slip_track].model, tag, status, index) != 0 && tag == int'(SlipTag) &&
                   status == int'(CmdApplied) && index == longint'(command.index), $sformatf(
               "model outcome of the half-cycle command: tag %h status %0d at %0d", tag, status, index));
       end
 
       // The reference flags exactly one slip, on the first dump whose integration lies after the command,
       // and the lock unit must show it, raise the interrupt and clear it on a write of one.
-      check(sync_index >= 0 && sync_index < longint'(command.index), $sformatf(
+      soft_check(sync_index >= 0 && sync_index < longint'(command.index), $sformatf(
             "bit sync at %0d, not before the command at %0d", sync_index, command.index));
-      check(slip_index.size() == 1, $sformatf("%0d slips in the lock reference", slip_index.size()));
+      soft_check(slip_index.size() == 1, $sformatf("%0d slips in the lock reference", slip_index.size()));
       begin
         longint after = -1;
+        longint slip = (slip_index.size() > 0) ? slip_index[0] : -1;
         foreach (chans[slip_track].dump_index[j]) begin
           if (after < 0 && chans[slip_track].dump_index[j] > longint'(command.index) + 512)
             after = chans[slip_track].dump_index[j];
         end
-        check(after >= 0 && slip_index[0] == after, $sformatf(
-              "lock reference slip at %0d, first dump after the command at %0d", slip_index[0], after));
+        soft_check(after >= 0 && slip == after, $sformatf(
+              "lock reference slip at %0d, first dump after the command at %0d", slip, after));
       end
       compare_lock_all();
-      check(irq[IrqTrack] == 1'b1, "no tracking interrupt after the slip");
+      soft_check(irq[IrqTrack] == 1'b1, "no tracking interrupt after the slip");
       wr(TrackBlock + TrackSlipStatus, 32'(1 << SlipChannel));
       nen_model_lock_write(lock_ref, int'(TrackSlipStatus), 32'(1 << SlipChannel));
       compare_lock(TrackSlipStatus, "slip status after its clear");
       compare_lock(TrackIntPending, "tracking pending after the slip clear");
-      check(irq[IrqTrack] == 1'b0, "tracking interrupt still high after the slip clear");
+      soft_check(irq[IrqTrack] == 1'b0, "tracking interrupt still high after the slip clear");
       read_bits();
 
       $display("%0d dumps bit-exact, %0d with a gap, %0d with blanked samples, %0d through the lock reference",
                records_read[0], gap_dumps, blanked_dumps, lock_dumps);
-      $display("%0d histogram banks bit-exact, slip at %0d after the command at %0d, %0d bits records", banks_compared,
-               slip_index[0], command.index, want_records.size());
+      $display("%0d histogram banks compared, %0d slips flagged after the command at %0d, %0d bits records",
+               banks_compared, slip_index.size(), command.index, want_records.size());
+      check(failures == 0, $sformatf("%0d comparisons failed", failures));
     endtask
 
     initial begin
