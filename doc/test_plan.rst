@@ -54,7 +54,8 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``top_acq``, ``top_reset`` (a BandReset result)
    * - Data-bit records
      - ``lock_unit``
-     - ``make top-lock-long`` only. In ``make test`` no signal of ``top_lock`` carries data.
+     - ``top_fe`` (a data bit every four dumps of the 127-chip code, records bit-exact against the lock reference),
+       ``make top-lock-long``. In ``make test`` no signal of ``top_lock`` carries data.
    * - AXI4 bursts, backpressure and error responses
      - ``dma_rings``
      - ``top_axi``
@@ -64,7 +65,7 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
    * - Level interrupts
      - ``regs_map``, ``regs_system``, ``lock_regs``, ``acq_regs``
      - Each line raised and cleared in ``top_time``, ``top_axi``, ``top_cmds``, ``top_reset``, ``top_acq``,
-       ``top_lock`` and ``top_smoke``
+       ``top_lock``, ``top_fe`` (tracking line, slip) and ``top_smoke``
    * - No port accepts a transfer in reset. Each reset alone, in mid-traffic, with an access in the first cycle after
        it.
      - ``common_fifo_async``, ``fe_reset``, ``epoch_unit``, ``acq_unit``, ``regs_map``, ``dma_rings``, ``lane``
@@ -75,7 +76,9 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - Record indices against the models in every scenario, all below 2^32
    * - A front-end gap is flagged and invalidates the dumps it touches
      - ``fe_cdc``, ``fe_dsp``, ``dv_fe_xcheck``, ``lane``, ``lane_unit``, ``acq_unit``
-     - Not checked at the top. No scenario drops RF valid, and every one requires zero gaps.
+     - ``top_fe`` (band 1 drops RF valid for 1 and for 300 samples: ``FE_GAPS`` against the model and the count
+       driven, and the gap and valid flags of every dump against the model and against the block rule of the
+       interface chapter). Every other scenario requires zero gaps.
    * - A FIFO overflow is flagged and invalidates dumps and latches, and time is never shifted
      - ``fe_overflow``, ``fe_reset``, ``lane``, ``lane_unit``, ``epoch_unit``
      - ``top_epoch`` (band-1 burst: fills only inside it, latches invalid, records bit-exact)
@@ -135,10 +138,14 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``top_lock``
    * - Cycle-slip flag
      - ``lock_unit`` (an inserted half-cycle slip must be flagged)
-     - Not checked at the top. ``top_lock`` compares the slip status, but no slip is provoked.
+     - ``top_fe`` (a half-cycle carrier command at a code epoch in the middle of a data bit, after bit sync: exactly
+       one slip in the lock reference, on the first dump after the command, and the slip status, pending bit and
+       interrupt equal to the reference before the command, after it and after the clear). ``top_lock`` compares
+       the slip status with no slip provoked.
    * - 20 ms bit-sync histogram and bit extraction
      - ``lock_unit``
-     - ``make top-lock-long`` only
+     - ``top_fe`` (bit sync and extraction at four dumps per bit against the lock reference), ``make top-lock-long``
+       (20 dumps per bit)
    * - GPS L1 C/A codes per the interface specification, G1 register 1 + x^3 + x^10
      - ``code_galois`` (PRNs 1 to 32 against the public table), ``code_fill``
      - C/A channels of ``top_50ms``, ``top_r1``, ``top_lock`` and others, dumps bit-exact
@@ -162,10 +169,12 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``top_50ms``, ``top_smoke``, ``top_axi``
    * - Front end: AGC histograms
      - ``fe_dsp``, ``dv_fe_xcheck``
-     - Not checked at the top
+     - ``top_fe`` (both bands, windows of 4,096 and 3,000 entries: the bank held by ``FE_SNAPSHOT`` at three points
+       and the bank after the sample clocks stop, each equal to the model's bank of the same window number)
    * - Front end: pulse blanking
      - ``fe_dsp``, ``dv_fe_xcheck``
-     - ``top_50ms``, ``top_smoke`` (on for band 1, dumps bit-exact, but no blanked sample is required)
+     - ``top_fe`` (pulses 20 dB above the noise on band 1: ``FE_BLANKED`` equal to the model and nonzero, dumps
+       with the blanked flag bit-exact), ``top_50ms``, ``top_smoke`` (on for band 1, no blanked sample required)
    * - Front end: two adaptive complex LMS notches per band
      - ``fe_notch``, ``fe_dsp``, ``dv_fe_xcheck``
      - ``top_notch``, ``top_notch_near`` (known failure), ``top_smoke``
@@ -384,7 +393,23 @@ Unit tests
        records bit-exact against the lock reference written from the lock chapter, fed with those dumps. The 45 and
        50 dB-Hz signals leave the band just before the end of their first window, and a channel locked there must
        report the loss at the end of the next window. Without ``+long`` no signal carries data and no data-bit record is
-       written, so bit sync and data bits are checked at the top only by ``make top-lock-long``.
+       written, so this scenario checks bit sync and data bits only in ``make top-lock-long``.
+   * - ``top_fe``
+     - Scenario ``+scenario=fe`` of the shared top-level bench, with both RF drivers on the IF generator and every
+       model fed with the samples and the RF valid bit the drivers presented. Band 1 carries the 127-chip code with
+       pulses 20 dB above the noise, blanking on, and RF valid low for 1 sample at 40,000 and 300 samples from
+       80,100. Its vector and scalar channels must have every dump bit-exact against the lane and loop models, with
+       the gap and valid flags also against the block rule of the interface chapter, some dumps flagged with a gap
+       and some with blanked samples. ``FE_SNAPSHOT`` holds the statistics of both bands three times in the run.
+       The held histogram bank must equal the model's bank of the same window number and the held counters must lie
+       between the model's at the newest published block and at the newest sample driven. Both sample clocks then
+       stop, and with every written entry taken, ``FE_GAPS`` (301 on band 1), ``FE_BLANKED`` (nonzero on band 1),
+       ``FE_OVERFLOWS``, ``FE_RESTARTS`` and the histograms must equal the model exactly. Band 0 carries the code
+       with a data bit every four periods, tracked by a scalar channel with a bit period of four dumps. Once the lock
+       reference has declared bit sync, a host command turns the carrier by half a cycle at a code epoch in the
+       middle of a bit. The reference must flag exactly one slip, on the first dump after the command, and the
+       channel status, estimates, maps, slip, sync and loss status, pending bits, interrupt line 5 (before the
+       command, after it and after the clear) and the data-bit records must equal the reference.
    * - ``top_epoch``
      - Scenario ``+scenario=epoch`` of the shared top-level bench. Every record of every epoch set in the measurement
        ring bit-exact against the C epoch and lane models, except the entry times of the header record, which must
@@ -438,6 +463,9 @@ delays than its old bench did.
    * - ``top_acq``
      - ``+scenario=acq``
      - ``dv/tb/top_acq/top_acq.svh``
+   * - ``top_fe``
+     - ``+scenario=fe``
+     - ``dv/tb/top_fe/top_fe.svh``
 
 Formal and mutants
 ------------------
