@@ -296,7 +296,7 @@
     endtask
 
     // The lock reference takes the model's copy of each dump, which carries the code epoch the record lacks
-    // and which compare_track has found equal to the record.
+    // and which match_track has compared with the record.
     function automatic void feed_lock();
       while (lock_order.size() > 0 && model_dump.exists(lock_order[0])) begin
         dump_t d = model_dump[lock_order.pop_front()];
