@@ -29,6 +29,7 @@ module tb_top;
     ScenarioAcq,
     ScenarioEpoch,
     ScenarioLock,
+    ScenarioFe,
     ScenarioRegsMap,
     ScenarioCodes
   } scenario_e;
@@ -57,10 +58,11 @@ module tb_top;
       "acq": scenario = ScenarioAcq;
       "epoch": scenario = ScenarioEpoch;
       "lock": scenario = ScenarioLock;
+      "fe": scenario = ScenarioFe;
       "regs_map": scenario = ScenarioRegsMap;
       "codes": scenario = ScenarioCodes;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, regs_map or codes)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map or codes)",
              name);
     endcase
   end
@@ -111,6 +113,7 @@ module tb_top;
   `include "top_acq.svh"
   `include "top_epoch.svh"
   `include "top_lock.svh"
+  `include "top_fe.svh"
   `include "regs_map.svh"
   `include "top_codes.svh"
 
