@@ -11,6 +11,7 @@ rtl/common/nen_fifo_sync.sv
 rtl/common/nen_arb_rr.sv
 rtl/common/nen_slice.sv
 rtl/common/nen_slice_grant.sv
+rtl/common/nen_clk_inv.sv
 rtl/fe/nen_fe_capture.sv
 rtl/fe/nen_fe_seq.sv
 rtl/fe/nen_fe_dc.sv
