@@ -205,7 +205,37 @@ is the host. ``CFG.code_ram_words`` must equal 4,096.
   grant. The top-level chapter gives the details. The limits of this chapter hold at the ports of ``nen_code`` and
   ``nen_code_ram``.
 * While ``rst_ni`` is low and in the first cycle after it, no port is granted. A request held through the reset is
-  granted from the second cycle on. Reads in flight at a reset return no data. The reset does not clear the RAM.
+  granted from the second cycle on. Reads in flight at a reset return no data. A write is made on the rising edge
+  that ends the cycle after its grant, and is lost if the reset comes before that edge. The reset does not clear the
+  RAM.
+
+An access passes the stages below. The RAM inputs are loaded on the falling edge between the access stage and the
+RAM, so they add no cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clock edge, for a grant in cycle t
+     - Registers
+   * - access
+     - rising edge at the end of cycle t
+     - ``access_q``, ``access_write_q``, ``access_addr_q``, ``access_port_q``, and ``access_wdata_q`` on a host
+       write
+   * - RAM inputs
+     - falling edge in cycle t + 1
+     - ``ram_req_q``, ``ram_write_q``, ``ram_addr_q``, ``ram_wdata_q``
+   * - RAM
+     - rising edge at the end of cycle t + 1
+     - the RAM takes the access, ``read_q`` and ``read_port_q``
+   * - response
+     - rising edge at the end of cycle t + 2
+     - ``rdata_q`` and ``rsp_valid_q``, seen on ``rsp_o`` in cycle t + 3
+
+The RAM inputs change half a period away from the RAM's clock edge, which gives the macro pins their hold margin
+against the macros' own clock tree (see the synthesis chapter). ASAP7 has no falling-edge flop with an asynchronous
+reset, so ``ram_req_q`` and ``ram_write_q``, which are reset, run on the rising edge of the inverted clock from the
+``nen_clk_inv`` wrapper. Address and write data have no reset and run on the falling edge of ``clk_i``.
 
 Verification
 ------------

@@ -568,7 +568,8 @@ ps setup at WC and +14.1 ps hold at BC, ``nen_code`` +1,488.4 and +20.1 ps), and
 constraints. ``nen_regs`` was routed again too (first +1,299.3 ps setup at WC and +17.6 ps hold at BC, 211 minutes
 on a busier machine). ``nen_time`` has not been routed again.
 
-.. list-table:: Code RAM (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree synthesis)
+.. list-table:: Code RAM before the falling-edge stage (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree
+   synthesis)
    :header-rows: 1
 
    * - figure
@@ -594,39 +595,54 @@ on a busier machine). ``nen_time`` has not been routed again.
    * - run time with ``NUM_CORES=2`` on a shared machine
      - 16 min to the stop
 
-The code RAM misses its layout on hold. Hold repair after clock tree synthesis stops at the flow's limit of 1,258
+The code RAM missed its layout on hold. Hold repair after clock tree synthesis stopped at the flow's limit of 1,258
 buffers (20% of the instances) with -111.5 ps left on a path from ``req_i`` into ``access_addr_q[6]``, and the flow
-ends there. Its first attempt, with the write data of every port registered, stopped the same way at 1,547 buffers
+ended there. Its first attempt, with the write data of every port registered, stopped the same way at 1,547 buffers
 with -92.5 ps left. For the setup and hold figures of the table we ran the flow's clock tree step again on the placed
 block and timed it with placement parasitics, before any hold repair. The worst setup path runs from
 ``req_valid_i[6]`` through the arbiter to ``req_ready_o[7]``, and the worst hold path from a host write-data input
-through the load enable into ``access_wdata_q[43]``. The reset input fails its removal check by 267.7 ps at WC and
-176.1 ps at BC in the same way.
+through the load enable into ``access_wdata_q[43]``. The reset input failed its removal check by 267.7 ps at WC and
+176.1 ps at BC in the same way. These runs used port budgets counted from ``clk_i`` at its port.
 
-Two things add up to the miss, and neither depends on the logic between the ports and the registers:
+Two things added up to the miss, and neither depends on the logic between the ports and the registers:
 
 * The 16 macros spread the block over a die of 174 x 174 um, so the clock reaches the registers 218 to 285 ps after
   ``clk_i`` at BC (323 to 405 ps at WC). About 134 ps of that is the wire from the ``clk_i`` pin to the root of the
-  register tree. An input's minimum delay (2%, 52 ps) is counted from the ideal clock, so every input that enters a
-  register must be delayed by nearly the whole insertion delay. At BC a hold buffer adds about 12 ps, so that is
+  register tree. An input's minimum delay (2%, 52 ps) was counted from the ideal clock, so every input that enters a
+  register had to be delayed by nearly the whole insertion delay. At BC a hold buffer adds about 12 ps, so that is
   some 14 buffers per input bit.
 * The clock tree step builds the macros their own tree, and its clock arrives up to 200 ps after the registers'.
   The fakeram holds its inputs for 50 ps at both corners, because its one Liberty view serves both, so the paths from
-  ``access_*_q`` to the macro pins fail hold at BC (342 pins, worst -159.8 ps) and need buffers as well.
+  ``access_*_q`` to the macro pins failed hold at BC (342 pins, worst -159.8 ps) and needed buffers as well.
 
 Taking the write data from the host port alone cut the input bits that run straight into registers from 624 to 169,
 which was not enough. With the minimum input delays counted from the clock at the block's own registers (a trial of
-``set_input_delay -reference_pin`` on the placed block, not in ``syn/constraint.sdc``), every register hold violation
-goes and the 342 macro pins remain. A fix therefore has to give the macro interface its margin too, for example by
-moving the access registers to the falling clock edge, which gives both the input paths and the macro paths half a
-period of hold margin. In a trial on the placed block with the 64 write-data registers swapped for falling-edge
-flops, their worst hold slack became +64.1 ps at BC (their own load-enable loop), the macro data pins +1,204.3 ps at
-BC, and the setup into them +243.0 ps at WC (from ``req_valid_i[6]`` through the arbiter). The change would need one
-more read-data stage to keep ``CodeRamReadLatency``, and ASAP7 has no falling-edge flop with an asynchronous reset,
-so the reset access registers would take an inverted clock. It has not been made.
+``set_input_delay -reference_pin`` on the placed block), every register hold violation went and the 342 macro pins
+remained. The constraint file now counts the core port budgets that way, which deals with the first cause.
 
-The first layouts of ``nen_regs_chan`` and ``nen_epoch`` stop in the same place for the first of those reasons. Both
-are mostly registers loaded straight from their inputs, and hold repair after clock tree synthesis reaches the
+For the second, the RAM inputs now change on the falling edge. The access registers stay on the rising edge, with
+the arbiter in front of them on a full period, and a falling-edge stage copies them to the RAM (``ram_req_q``,
+``ram_write_q``, ``ram_addr_q`` and ``ram_wdata_q``, 78 bits). The stage is loaded half a period after the access
+registers and half a period before the macros take the access:
+
+* The paths from the stage to the macro pins have half a period (1,302 ps) of hold margin, from which the macro
+  tree's lateness of up to 200 ps and the macros' 50 ps hold time are taken. The paths from the access registers
+  into the stage have half a period as well.
+* Each of these half-period paths is a register-to-register move, except that the chip enable of a macro also passes
+  the row decode inside ``nen_ram_sp`` (the request and a four-bit compare, about two gate levels).
+* The RAM still takes an access on the rising edge one cycle after its grant, so the read data path is unchanged and
+  ``CodeRamReadLatency`` stays at three cycles without another read-data stage.
+
+ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the request and write flags, which are reset, run
+on the rising edge of the clock inverted by ``nen_clk_inv``. Address and write data need no reset and sit on the
+falling edge of ``clk_i``. In a trial on the placed block of the previous RTL, with the 64 write-data registers
+swapped for falling-edge flops, the macro data pins had +1,204.3 ps of hold slack at BC. That trial loaded the
+falling-edge registers straight from the arbiter, which left +243.0 ps of setup at WC in half a period, and the
+built design avoids that path. The new RTL has not been laid out yet, so the table above still shows the previous
+layout.
+
+The first layouts of ``nen_regs_chan`` and ``nen_epoch`` stopped in the same place for the first of the two causes.
+Both are mostly registers loaded straight from their inputs, and hold repair after clock tree synthesis reaches the
 buffer limit:
 
 .. list-table:: Layouts stopped in clock tree synthesis (``make pnr BLOCK=<unit>``, first attempt)
