@@ -315,6 +315,17 @@ top-r1:
 	  grep -E '^R1:' $(LONG_DIR)/top_r1.log; grep -qxE 'PASS[[:space:]]*' $(LONG_DIR)/top_r1.log || \
 	  { tail -n 5 $(LONG_DIR)/top_r1.log; exit 1; }
 
+.PHONY: top-acq
+# The acquisition target job of top_acq: one C/A PRN, 41 bins 500 Hz apart from -10 kHz, 2,048 points
+# and ten 1 ms non-coherent sums, with the search cycles against 2.0 million. make test searches bins
+# 20 to 26 of the same grid.
+top-acq:
+	@mkdir -p $(LONG_DIR)
+	@$(call long_build,top_acq)
+	@$(call long_run,top_acq) +acq_target > $(LONG_DIR)/top_acq_target.log 2>&1; \
+	  grep -E '^(acquisition target|job )' $(LONG_DIR)/top_acq_target.log; \
+	  grep -qxE 'PASS[[:space:]]*' $(LONG_DIR)/top_acq_target.log || { tail -n 5 $(LONG_DIR)/top_acq_target.log; exit 1; }
+
 .PHONY: top-lock-long
 # Bit synchronization and data-bit extraction at the top level on 50 bit/s data (the data bits are
 # 20 ms long and the top level simulates about 25 us per second, so this takes about an hour), and

@@ -102,7 +102,7 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``make top-50ms`` (50 ms), ``top_50ms`` (2 ms)
    * - Target: one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums searched in at most 2.0 million cycles
      - ``acq_unit`` (from the last captured sample to the result record)
-     - Not checked at the top. ``top_acq`` runs a smaller job and requires only a nonzero cycle count.
+     - ``make top-acq`` (the full job), ``top_acq`` (7 of its 41 bins)
    * - Target: decisions agree with the NumPy float search in at least 98% of 500 seeded trials
      - ``make acq-trials`` on the ``acq_unit`` bench, ``acq_trials`` (first 10 trials)
      - Not checked at the top
@@ -186,13 +186,13 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - Every dump comparison, ``top_50ms`` (dump spacing)
    * - Acquisition job queue
      - ``acq_unit``, ``acq_regs``
-     - ``top_acq`` (one job), ``top_reset`` (a waiting job), ``regs_map`` (a full queue)
+     - ``top_acq`` (five jobs, a full queue), ``top_reset`` (a waiting job), ``regs_map`` (a full queue)
    * - Acquisition resampler to two samples per chip, FFT of 1,024 to 8,192 points, conjugate code spectra
      - ``acq_fft``, ``acq_search``, ``acq_unit``, ``acq_model``
-     - ``top_acq`` (2,048 points only)
+     - ``top_acq`` (1,024, 2,048, 4,096 and 8,192 points)
    * - Acquisition coherent and non-coherent sums, peak and second-peak search
      - ``acq_search``, ``acq_unit``, ``acq_model``
-     - ``top_acq`` (one coherent block, two non-coherent sums)
+     - ``top_acq`` (up to four coherent blocks and ten non-coherent sums)
    * - 64-bit time base, PPS with steering and offset
      - ``time_pps``
      - ``top_time``
@@ -367,10 +367,15 @@ Unit tests
        model fed with the same RF samples, every register of the channel-block header with spot checks of the ID,
        acquisition and tracking windows, SLVERR cases and the code RAM window.
    * - ``top_acq``
-     - A job of 2,048 points, five bins, one coherent block and two non-coherent sums through the acquisition
-       registers on a band-0 C/A signal from the IF generator: bin and result records in host memory bit-exact
-       against the acquisition model except the search cycle count, which must only be nonzero, and the peak at the
-       generated code phase and Doppler.
+     - Five jobs pushed through the acquisition registers on a band-0 C/A signal from the IF generator, which fill
+       the queue, and a sixth push refused. The first captures 20,480 points (ten 1 ms blocks of 2,048 points) and
+       searches bins 20 to 26 of the target grid with ten non-coherent sums. Four reuse jobs search its snapshot at
+       1,024 points (four coherent blocks, five sums, start chip at the signal's), 4,096 points (two coherent
+       blocks, two sums, start chip 700), 8,192 points (two coherent blocks) and 2,048 points (two sums). Every bin
+       and result record in host memory is bit-exact against the acquisition model, and every peak lies at the
+       generated Doppler and code phase. The search cycles of every job are at least one per point, and those of the
+       capture job lie within 1,000 cycles below the span from the last status read that shows the capture to the
+       write of its result record at the AXI4 port. ``+acq_target`` searches all 41 bins (``make top-acq``).
    * - ``top_notch``
      - A CW tone 700 kHz from a tracked C/A channel's carrier at a jammer-to-signal ratio of 35.8 dB, both notches
        on: convergence within the stated bound, every dump bit-exact, prompt power within 1 dB of a clean model run.
