@@ -102,7 +102,7 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``make top-50ms`` (50 ms), ``top_50ms`` (2 ms)
    * - Target: one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums searched in at most 2.0 million cycles
      - ``acq_unit`` (from the last captured sample to the result record)
-     - ``make top-acq`` (the full job), ``top_acq`` (7 of its 41 bins)
+     - ``make top-acq`` (the full job), ``top_acq`` (7 of its 41 bins and 2 of its 10 sums)
    * - Target: decisions agree with the NumPy float search in at least 98% of 500 seeded trials
      - ``make acq-trials`` on the ``acq_unit`` bench, ``acq_trials`` (first 10 trials)
      - Not checked at the top
@@ -192,7 +192,7 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``top_acq`` (1,024, 2,048, 4,096 and 8,192 points)
    * - Acquisition coherent and non-coherent sums, peak and second-peak search
      - ``acq_search``, ``acq_unit``, ``acq_model``
-     - ``top_acq`` (up to four coherent blocks and ten non-coherent sums)
+     - ``top_acq`` (two coherent blocks with two non-coherent sums), ``make top-acq`` (ten non-coherent sums)
    * - 64-bit time base, PPS with steering and offset
      - ``time_pps``
      - ``top_time``
@@ -368,14 +368,15 @@ Unit tests
        acquisition and tracking windows, SLVERR cases and the code RAM window.
    * - ``top_acq``
      - Five jobs pushed through the acquisition registers on a band-0 C/A signal from the IF generator, which fill
-       the queue, and a sixth push refused. The first captures 20,480 points (ten 1 ms blocks of 2,048 points) and
-       searches bins 20 to 26 of the target grid with ten non-coherent sums. Four reuse jobs search its snapshot at
-       1,024 points (four coherent blocks, five sums, start chip at the signal's), 4,096 points (two coherent
-       blocks, two sums, start chip 700), 8,192 points (two coherent blocks) and 2,048 points (two sums). Every bin
-       and result record in host memory is bit-exact against the acquisition model, and every peak lies at the
-       generated Doppler and code phase. The search cycles of every job are at least one per point, and those of the
-       capture job lie within 1,000 cycles below the span from the last status read that shows the capture to the
-       write of its result record at the AXI4 port. ``+acq_target`` searches all 41 bins (``make top-acq``).
+       the queue, and a sixth push refused. The first is a slice of the acquisition target, 2,048 points per
+       millisecond with two non-coherent sums over bins 20 to 26 of the target grid. A reuse job searches its
+       snapshot at 1,024 points (two coherent blocks, two sums, start chip at the signal's). A second capture of
+       16,384 points at 8,192 points per millisecond is searched at 4,096 points (two coherent blocks, two sums) and
+       reused twice at 8,192 points (two coherent blocks, then two sums). Every bin and result record in host
+       memory is bit-exact against the acquisition model, and every peak lies at the generated Doppler and within a
+       chip of the generated code phase. The search cycles of every job are at least one per point, and those of the
+       first lie within 1,000 cycles below the span from the last status read that shows its capture to the write
+       of its result record at the AXI4 port. ``+acq_target`` makes the first job the full target (``make top-acq``).
    * - ``top_notch``
      - A CW tone 700 kHz from a tracked C/A channel's carrier at a jammer-to-signal ratio of 35.8 dB, both notches
        on: convergence within the stated bound, every dump bit-exact, prompt power within 1 dB of a clean model run.
@@ -624,6 +625,11 @@ targets build the shared bench again at ``-Os`` in ``build/long``, once for all 
   every result bit-exact against the model and the decision agreement with the NumPy float search.
 * ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
 * ``make top-r1``: 20 ms of the all-channel update latency measurement.
+* ``make top-acq``: ``top_acq`` with ``+acq_target``, whose capture job is the acquisition target (one C/A PRN, 41
+  bins 500 Hz apart from -10 kHz, 2,048 points, ten 1 ms non-coherent sums) with its records bit-exact against the
+  model, and its search cycles, as the result record gives them and as bounded at the ports, against 2.0 million.
+  ``make test`` searches bins 20 to 26 of the same grid with two non-coherent sums, because the full job and the
+  ten milliseconds of signal it captures take about ten minutes of simulation.
 * ``make top-lock-long``: ``top_lock`` with the 50 dB-Hz signal carrying 50 bit/s data until three data bits are
   extracted (bit sync, every bit equal to the generated bit, records bit-exact), and beside it the model chain of
   ``top_lock`` run alone for full windows, each signal alone in its band with the noise tap at an autocorrelation

@@ -258,7 +258,8 @@
       // a code period, so its start chip is put at the signal's and one block of each coherent pair
       // carries the code in step. The second capture, at 8,192 points per millisecond, is named
       // far enough ahead that both searches end first. It is searched at N = 4,096 with the start
-      // chip at the signal's, and reused at N = 8,192 (one code period) with start chip 700.
+      // chip at the signal's, and reused twice at N = 8,192 (one code period), with two coherent
+      // blocks and start chip 700, then with two non-coherent sums.
       first_bin = target ? 0 : SliceFirstBin;
       bin_total = target ? TargetBins : SliceBins;
       start_block = first_index[0] / 512 + 4;
