@@ -441,7 +441,7 @@
         lag_error = (int'(got[1][50:38]) - lag_expected) % period;
         if (lag_error > period / 2) lag_error -= period;
         if (lag_error < -period / 2) lag_error += period;
-        bin_expected = int'((Doppler - cases[k].first_hz) / cases[k].step_hz + 0.5);
+        bin_expected = int'((Doppler - cases[k].first_hz) / cases[k].step_hz);
         $display("job %h: peak at bin %0d lag %0d, generated code phase %.3f chips (bin %0d lag %0d)",
                  job.tag, got[1][57:51], got[1][50:38], phase0, bin_expected, lag_expected);
         check(int'(got[1][57:51]) == bin_expected, $sformatf(
