@@ -49,11 +49,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(NEN_DENSITY)
 
-# TIMING REPAIR
-# Hold is repaired to 20 ps above zero, because routing parasitics move a macro data pin's hold slack by
-# a few picoseconds after the last repair.
-export HOLD_SLACK_MARGIN = 20
-
 # PINS
 # Blocks whose ports crowd two tracks on M4 and M5 around their die (the dump merge takes every
 # lane's dump bus, the epoch gatherer every lane's latches) place their pins at one track on M4 to M7.
