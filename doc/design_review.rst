@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A12. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A14. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -272,4 +272,22 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - Write flag and data come from the host port alone, the access registers load only on a grant, and the
        ``ReadOnly`` assertion still rejects a write from any other port.
      - ``code_ram``, ``code_fill`` and ``common_slice_code`` (unchanged check counts), every top-level scenario, and
-       ``make pnr BLOCK=nen_code_ram``, which still misses hold for the reasons given in the synthesis chapter.
+       ``make pnr BLOCK=nen_code_ram``, which missed hold for the reason of A13.
+   * - A13
+     - medium
+     - The code RAM's 16 macros get their own clock tree, which arrives up to 200 ps after the registers', and the
+       fakeram holds its inputs 50 ps at both corners. The access registers drove the macro pins straight, so 342
+       macro pins failed hold at BC by up to 159.8 ps, past what hold repair could buffer.
+     - A falling-edge stage between the access registers and the macros gives every macro pin half a period of hold
+       margin and adds no cycle. The reset request and write flags run on an inverted clock from ``nen_clk_inv``.
+     - ``code_ram`` and ``code_fill`` (unchanged check counts, also on the macro models), the assertions
+       ``RamFollowsAccess``, ``RamAddressFollowsAccess`` and ``RamDataFollowsAccess``, ``top_smoke``, and
+       ``make pnr BLOCK=nen_code_ram`` (routed with no miss).
+   * - A14
+     - low
+     - In the ring and the epoch gatherer a rising-edge register drives a macro's write-data pin straight. At BC the
+       flop and an inverter take about 54 ps against the fakeram's 50 ps hold plus 10 ps of later macro clock, and
+       the flow's hold repair acts only at WC, where the same pins have 23 to 31 ps.
+     - None yet. The code RAM's falling-edge stage in the macro branch of the RAM wrappers is the intended fix.
+     - ``make pnr BLOCK=nen_smem`` and ``make pnr BLOCK=nen_epoch``, which miss hold at BC by 4.0 and 6.5 ps (a
+       known issue).
