@@ -404,13 +404,21 @@ and that no other interrupt line rises.
    * - Test
      - Result
    * - ``top_smoke``, 2.3 ms of band 0
-     - passes with 682 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
+     - passes with 743 checks. 25 dump records, all bit-exact: 3 on each C/A channel, 10 on channel 40, 4 before the
        stop and 5 after the restart on channel 47. About 150 s of simulation at 16 us of simulated time per second.
    * - ``top_acq``
-     - passes with 30 checks. The bin record and the result record are bit-exact, and the peak is in bin 2 at lag
-       1,336, the lag computed from the generator. The job takes 815,490 cycles from the push to ``JOBS_DONE``, of
-       which the capture of 2 ms of signal is most and the search 29,119 cycles. About 110 s of simulation.
-
+     - passes with 64,127 checks in 1,877,633 cycles. Five jobs, every bin and result record bit-exact and every peak
+       at the generated Doppler bin and code phase: 2,048 points with 7 bins and two sums (37,328 search cycles,
+       within 1,000 cycles of the span seen at the ports), 1,024 points with two coherent blocks and two sums, 4,096
+       points, and 8,192 points with two coherent blocks and with two sums. A sixth push into the full queue is
+       refused. About 210 s of simulation.
+   * - ``top_codes``
+     - passes with 1,211 checks. 59 dump records of seven channels on both bands bit-exact: 14-stage pairs, a
+       secondary code and a BOC(1,1) subcarrier, FLL assist and second-order loops.
+   * - ``top_fe``
+     - passes with 847 checks. 50 dump records bit-exact, 4 with a gap and 13 with blanked samples, 301 gap samples
+       and 902 blanked samples on band 1 and 8 histogram banks as the model, one slip flagged after the half-cycle
+       command and 2 data-bit records.
    * - ``top_cmds``
      - passes with 1,121 checks. 76 commands on eight channels, every outcome as expected and equal to the model's,
        among them a command on the sample that closes an integration (sample 50,666 of channel 2), code adjustments
