@@ -19,7 +19,7 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
    make synth                                # full design, about 170 min
    make synth SYNTH_BLOCKS="nen_fe nen_smem" # chosen unit builds only
    make pnr BLOCK=nen_fe NUM_CORES=4         # one block to routed layout
-   make pnr BLOCK=nen_acq CFG=NEN_CFG_SMALL  # one block at a reduced configuration
+   make pnr BLOCK=nen_lock CFG=NEN_CFG_SMALL # one block at a reduced configuration
    make gate                                 # gate-level checks of the reduced top
 
 ``NUM_CORES`` defaults to the number of processors. ``make pnr`` runs outside the per-landing CI, because a block of
@@ -394,35 +394,6 @@ the taps. The output FIFOs are below the wrappers' 4,096-bit limit for a macro, 
 merge and the epoch gatherer need, so we kept them. This breakdown was measured before the lane's latest changes
 (the stale-dispatch rule and the split of ``nen_chctx``), which add no state.
 
-.. list-table:: Layout of ``nen_fe`` (``make pnr BLOCK=nen_fe``)
-   :header-rows: 1
-
-   * - figure
-     - value
-   * - standard cells after the flow (fill and tap cells excluded)
-     - 34,393
-   * - die area
-     - 11,062 um2
-   * - utilization
-     - 43%
-   * - unrouted signal nets
-     - 0
-   * - router DRC violations
-     - 0
-   * - ``clk_i`` setup, WC and BC
-     - 380.5 and 1,585.1
-   * - ``clk_i`` hold, WC and BC
-     - 61.8 and 26.4
-   * - ``sample_clk_i`` setup, WC and BC
-     - 16,712.9 and 16,702.7
-   * - ``sample_clk_i`` hold, WC and BC
-     - 62.2 and 27.0
-   * - run time with ``NUM_CORES=4``
-     - 98 min, of which detailed routing 59 min (peak memory 10 GB)
-
-The worst routed setup path of ``nen_fe`` is the same as in synthesis, the 32-bit increment of the upper half of the
-sample index in the sequencer (``u_seq.out_high_q``).
-
 Layout of the units
 -------------------
 
@@ -440,7 +411,7 @@ the reduced configuration does not reach its transforms and RAMs (see below).
      - cells after synthesis
    * - ``nen_code_ram``
      - whole, the shared code memory with its 16 macros
-     - 3,368
+     - 3,487
    * - ``nen_code``
      - whole
      - 5,986
@@ -463,8 +434,8 @@ the reduced configuration does not reach its transforms and RAMs (see below).
      - whole
      - 26,363
    * - ``nen_fe``
-     - whole
-     - 29,647
+     - whole, 574 cells past 40,000 since the power-normalized notch
+     - 40,574
    * - ``nen_loop``
      - whole
      - 31,596
@@ -478,18 +449,20 @@ the reduced configuration does not reach its transforms and RAMs (see below).
      - lane sub-unit, with its taps and code tracker (``rtl/nen_corr.f``)
      - 38,265
    * - ``nen_chctx``
-     - lane sub-unit, with its loader, write-back, epoch, status and context RAM (``rtl/nen_chctx.f``)
-     - 46,924
+     - lane sub-unit, with its loader, write-back, epoch, status and context RAM (``rtl/nen_chctx.f``), at
+       ``NEN_CFG_SMALL``
+     - 46,924 at full size
    * - ``nen_lock``
-     - whole
-     - 55,270
+     - at ``NEN_CFG_SMALL``
+     - 55,270 at full size
    * - ``nen_acq``
      - as its sub-units, listed in the acquisition table below
      - 378,363 at full size (not yet synthesized at ``NEN_CFG_SMALL``)
 
 The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
-sub-unit and are not laid out on their own. The ``nen_code_ram`` count is the synthesis step of its layout run, after
-the code RAM took its write flag and data from the host port alone (4,177 cells before, in the unit builds above).
+sub-unit and are not laid out on their own. The ``nen_code_ram`` and ``nen_fe`` counts are the synthesis steps of their layout runs. The code RAM
+took its write flag and data from the host port alone (4,177 cells before, in the unit builds above) and then gained
+its falling-edge input stage.
 
 The reduced configuration does not shrink the acquisition unit. Both transforms, the snapshot RAM, the code spectrum
 and the two sums are sized by the constants of ``nen_acq_pkg`` (8,192 points and a snapshot of 32,768 points), and no
@@ -596,88 +569,143 @@ Some parts of the unit have no build of their own and are not laid out:
 
 The paths between the sub-units are timed only in the synthesis of the whole unit.
 
-.. list-table:: Routed blocks (``make pnr BLOCK=<unit>``, each whole)
+.. list-table:: Routed blocks (``make pnr BLOCK=<unit>``, each whole). Slack in ps.
    :header-rows: 1
 
-   * - figure
-     - ``nen_time``
-     - ``nen_regs``
-     - ``nen_dump_merge``
-     - ``nen_code``
-   * - port budgets counted from
-     - ``clk_i`` at its port
-     - a register clock pin
-     - a register clock pin
-     - a register clock pin
-   * - cells after synthesis
-     - 14,316
-     - 8,921
-     - 6,826
+   * - block
+     - cells after synthesis
+     - cells after the flow
+     - die, utilization
+     - ``clk_i`` setup, WC and BC
+     - ``clk_i`` hold, WC and BC
+     - unrouted nets, DRC
+     - run time, peak memory
+   * - ``nen_code``
      - 5,986
-   * - standard cells after the flow
-     - 21,511
-     - 12,815
-     - 9,938
      - 7,148
-   * - die area
-     - 5,825 um2
-     - 3,464 um2
-     - 2,412 um2
-     - 2,593 um2
-   * - utilization
-     - 49%
-     - 49%
-     - 51%
-     - 44%
-   * - ``clk_i`` setup, WC and BC
-     - 958.3 and 1,322.8
-     - 1,404.0 and 1,769.1
-     - 1,009.6 and 1,325.7
+     - 2,593 um2, 44%
      - 1,433.1 and 1,783.7
-   * - ``clk_i`` hold, WC and BC
-     - 43.8 and 20.0
-     - 60.1 and 37.4
-     - 100.0 and 44.1
      - 67.4 and 30.4
-   * - unrouted signal nets
-     - 0
-     - 0
-     - 0
-     - 0
-   * - router DRC violations
-     - 0
-     - 0
-     - 0
-     - 0
-   * - ports without a minimum and a maximum delay
-     - 0
-     - 0
-     - 0
-     - 0
-   * - run time with ``NUM_CORES=2`` on a shared machine
-     - 210 min, of which detailed routing 167 min (peak memory 6.0 GB)
-     - 36 min, of which detailed routing 27 min (peak memory 4.1 GB)
-     - 42 min, of which detailed routing 31 min (peak memory 3.3 GB)
-     - 16 min, of which detailed routing 11 min (peak memory 2.7 GB)
+     - 0, 0
+     - 16 min, 2.7 GB
+   * - ``nen_dump_merge``
+     - 6,826
+     - 9,938
+     - 2,412 um2, 51%
+     - 1,009.6 and 1,325.7
+     - 100.0 and 44.1
+     - 0, 0
+     - 42 min, 3.3 GB
+   * - ``nen_regs``
+     - 8,921
+     - 12,815
+     - 3,464 um2, 49%
+     - 1,404.0 and 1,769.1
+     - 60.1 and 37.4
+     - 0, 0
+     - 36 min, 4.1 GB
+   * - ``nen_regs_chan``
+     - 26,363
+     - 34,866
+     - 10,353 um2, 46%
+     - 892.5 and 1,655.4
+     - 53.0 and 36.5
+     - 0, 0
+     - 62 min, 10.6 GB
+   * - ``nen_fe``
+     - 40,574
+     - 44,481
+     - 14,576 um2, 42%
+     - 552.4 and 1,660.0
+     - 56.4 and 22.1
+     - 0, 0
+     - 61 min, 12.8 GB
+   * - ``nen_code_ram``, third attempt
+     - 3,487 (16 macros)
+     - 6,290
+     - 30,377 um2, 41%
+     - 667.1 and 977.2
+     - 72.8 and 32.6
+     - 0, 0
+     - 30 min, 6.6 GB
 
-None of the four has a sample clock. The worst routed setup path of ``nen_time`` runs from the configuration input
-``cfg_i[144]`` through a chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``. That of
-``nen_regs`` runs from a ring status input through the ring settings' update into ``ring_cfg_o``, and its worst hold
-path from the AXI4-Lite request into the slave's state register. The only finding of the constraint check in ``nen_time`` is the first stage of its event
-synchronizer, as intended.
+Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
+and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
+hold +62.7 and +29.0 ps, WC and BC). The run times are wall time at ``NUM_CORES=2`` (``nen_code``, ``nen_dump_merge``,
+``nen_regs``) or ``NUM_CORES=3`` on a machine shared with simulation builds, without the minutes a run was held
+stopped to keep two detailed routes from running at once. The peak is that of detailed routing, about 0.4 GB per thousand cells.
 
-The dump merge takes the dump bus of every lane, 4,897 port bits in all, more than two tracks on M4 and M5 can place
-around a die of its size, so the flow configuration places its pins at one track on M4 to M7. Its worst routed setup
-path runs from a lane's valid input through the merge's arbitration into the merged dump register (``dma_dump_o``),
-and its worst hold path is the arbiter's own mask register. The worst routed setup path of ``nen_code`` runs from the
-response ready input into the response register, and its worst hold path is its in-flight counter. Both blocks were
-first routed with the port budgets counted from ``clk_i`` at its port, also with no miss (``nen_dump_merge`` +1,038.0
-ps setup at WC and +14.1 ps hold at BC, ``nen_code`` +1,488.4 and +20.1 ps), and then again with the current
-constraints. ``nen_regs`` was routed again too (first +1,299.3 ps setup at WC and +17.6 ps hold at BC, 211 minutes
-on a busier machine). ``nen_time`` has not been routed again.
+The worst routed paths:
 
-.. list-table:: Code RAM before the falling-edge stage (``make pnr BLOCK=nen_code_ram``, whole, stopped in clock tree
-   synthesis)
+* ``nen_code``: setup from the response ready input into the response register, hold in its in-flight counter.
+* ``nen_dump_merge``: setup from a lane's valid input through the arbitration into the merged dump register
+  (``dma_dump_o``), hold in the arbiter's mask register. Its 4,897 port bits are more than two tracks on M4 and M5
+  can place around a die of its size, so its pins go at one track on M4 to M7 (``NEN_WIDE_PORTS`` in the flow
+  configuration).
+* ``nen_regs``: setup from a ring status input through the ring settings' update into ``ring_cfg_o``, hold from the
+  AXI4-Lite request into the slave's state register.
+* ``nen_regs_chan``: setup from the slave's address register through the read multiplexer into the read data
+  register (``u_axil.rdata_q``), hold from the AXI4-Lite request into the slave's state register.
+* ``nen_fe``: setup from the notch's stage register through the shared multiplier into its product register
+  (``g_notch[0].u_notch.product_q``), hold in the sequencer's fill delay shift register. On the sample clock
+  the worst hold path is the first stage of the read-pointer synchronizer.
+* ``nen_code_ram``: setup from the falling-edge write-data stage (``ram_wdata_q``) into a macro's write-data pin,
+  in half a period, and hold from the access stage's port number into the read port register.
+
+``nen_regs_chan`` was the second attempt, with the current port budgets. That run was stopped in
+detailed routing once, and the flow was then taken on from the global route it had saved, so its run time adds the
+17 minutes up to global routing to the 45 minutes from there. ``nen_fe`` was routed again after the power-normalized
+notch went in. Its earlier layout (34,393 cells after the flow, +380.5 ps setup at WC, worst path the sequencer's
+sample index increment) no longer applies.
+
+``nen_time`` was routed only with the earlier port budgets, counted from ``clk_i`` at its port (21,511 cells after the
+flow, 5,825 um2 at 49%, setup +958.3 and +1,322.8 ps, hold +43.8 and +20.0 ps, no unrouted net and no DRC violation,
+210 minutes at ``NUM_CORES=2``). Its worst setup path runs from the configuration input ``cfg_i[144]`` through a
+chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``.
+
+.. list-table:: Layout attempts that missed (``make pnr BLOCK=<unit>``)
+   :header-rows: 1
+
+   * - block, attempt
+     - where it stopped
+     - miss
+   * - ``nen_code_ram``, first and second
+     - hold repair after clock tree synthesis, at the buffer limit
+     - -92.5 ps and -111.5 ps of hold left (see below)
+   * - ``nen_regs_chan``, first
+     - hold repair after clock tree synthesis, at the buffer limit
+     - -123.9 ps of hold left at the front-end snapshot register of band 0, with port budgets from ``clk_i`` at its
+       port
+   * - ``nen_epoch``, first
+     - hold repair after clock tree synthesis, at the buffer limit
+     - -183.2 ps of hold left at ``ring_running_q``, with port budgets from ``clk_i`` at its port
+   * - ``nen_epoch``, second
+     - global routing
+     - overflow on 104 routing cells after 30 congestion iterations, on the ``latch_i`` nets between their pins at the
+       die edge and the entry registers. Clock tree synthesis had met hold with no buffer.
+   * - ``nen_smem``, first
+     - routed, 0 DRC violations
+     - hold -4.0 ps at BC from ``staging_q[9]`` into the write data pin of its macro, after hold repair at 0 ps margin
+       had found no violation (setup +1,016.7 ps at WC, hold +30.9 ps at WC)
+   * - ``nen_epoch``, third
+     - routed, 0 DRC violations
+     - hold -6.5 ps at BC from ``in_q[39]`` into the write data pin of its buffer macro, with hold repair at a 20 ps
+       margin reporting no violation (setup +792.0 ps at WC, hold +23.1 ps at WC)
+
+The epoch gatherer takes the latches of every lane, 3,299 port bits, and its second attempt congested global routing
+between its pins and its entry registers, so its pins now go at one track on M4 to M7 as the dump merge's do
+(``NEN_WIDE_PORTS``). Its third attempt routed clean but missed hold at BC by 6.5 ps on the write data of its entry
+buffer macro, the same path as the ring's miss. Both are a register loaded on the rising edge driving a macro data
+pin straight: at BC the flop and an inverter take 53.9 ps, while the macro's clock arrives 10.3 ps after the
+flop's and the fakeram asks for 50 ps of hold, a figure its one Liberty view gives at both corners. The flow's hold
+repair did not act on these pins. The third attempt ran with a hold repair margin of 20 ps, and the repair still
+reported no violation, because at WC the same pins have 23 ps. The margin was taken out of the flow configuration
+again, and a second attempt of ``nen_smem`` with it was stopped in detailed routing. The fix we intend is the code
+RAM's falling-edge input stage (below) in the macro branch of the RAM wrappers, which gives every macro data pin half
+a period of hold margin for no added latency. It has not been made.
+
+.. list-table:: Code RAM before the falling-edge stage, second attempt (``make pnr BLOCK=nen_code_ram``, whole,
+   stopped in clock tree synthesis)
    :header-rows: 1
 
    * - figure
@@ -746,39 +774,20 @@ on the rising edge of the clock inverted by ``nen_clk_inv``. Address and write d
 falling edge of ``clk_i``. In a trial on the placed block of the previous RTL, with the 64 write-data registers
 swapped for falling-edge flops, the macro data pins had +1,204.3 ps of hold slack at BC. That trial loaded the
 falling-edge registers straight from the arbiter, which left +243.0 ps of setup at WC in half a period, and the
-built design avoids that path. The new RTL has not been laid out yet, so the table above still shows the previous
-layout.
+built design avoids that path. With the stage and the current port budgets the third attempt routed with no miss
+(routed blocks table). Clock tree synthesis met hold with no buffer, and the worst setup path is now the half period
+from the write-data stage into a macro (+667.1 ps at WC). That run had a hold repair margin of 20 ps in the flow
+configuration, which found no violation and inserted no buffer.
 
 The first layouts of ``nen_regs_chan`` and ``nen_epoch`` stopped in the same place for the first of the two causes.
-Both are mostly registers loaded straight from their inputs, and hold repair after clock tree synthesis reaches the
-buffer limit:
-
-.. list-table:: Layouts stopped in clock tree synthesis (``make pnr BLOCK=<unit>``, first attempt)
-   :header-rows: 1
-
-   * - block
-     - hold endpoints before repair
-     - worst hold before repair
-     - buffers at the limit
-     - worst hold left
-     - endpoint
-   * - ``nen_regs_chan``
-     - 3,421
-     - -233.2 ps
-     - 6,978
-     - -123.9 ps
-     - front-end snapshot register of band 0
-   * - ``nen_epoch``
-     - 2,127
-     - -290.7 ps
-     - 5,888
-     - -183.2 ps
-     - ``ring_running_q``
+Both are mostly registers loaded straight from their inputs, and hold repair after clock tree synthesis reached the
+buffer limit with 3,421 and 2,127 hold endpoints before repair (worst -233.2 and -290.7 ps) and 6,978 and 5,888
+buffers at the limit.
 
 Every block whose inputs run straight into registers will miss the same way while its port budgets count from the
 ideal clock at the port. In the assembled block the register at the far end of a port sits on the same balanced
 clock tree, so the budget should count from the clock as it reaches the block's registers. That changes the one
-constraint file for every block, so the routed blocks above would be laid out again with it.
+constraint file for every block.
 
 We tried that change on the placed ``nen_regs_chan`` and ``nen_epoch`` by running the flow's clock tree step again
 with the core port delays taken from the clock pin of one of the block's own flops (``set_input_delay`` and
@@ -790,10 +799,9 @@ and +15.2 ps for ``nen_epoch``, WC and BC, placement parasitics). Input setup ge
 which today's budgets let the block borrow, and output setup gets looser by the same amount, to what the budget
 intends. A virtual clock with a clock latency does not serve, because OpenROAD ignores a network latency on it once
 clocks are propagated, and one source latency cannot fit both corners, whose trees differ by 90 to 130 ps. The
-constraint file now does this. ``nen_time`` and ``nen_fe`` were routed only before the change. A second layout of
-``nen_regs_chan`` with it passed clock tree synthesis with no hold violation and no hold buffer, and was stopped in
-detailed routing after the router's first pass (8,670 router violations, 26 minutes, 9.3 GB), so it has no routed
-figure yet. Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
+constraint file now does this, taking the first register on the rising edge of ``clk_i`` that is not a memory, and
+``nen_code``, ``nen_dump_merge``, ``nen_regs``, ``nen_regs_chan``, ``nen_fe`` and ``nen_epoch`` were routed with it.
+Skew between the reference flop and the far register (up to about 100 ps in these blocks) is
 not modelled, as it is not today.
 
 Gate-level checks
@@ -852,7 +860,8 @@ that configuration the 50ms scenario runs four C/A channels (two per band) in th
        2 min at 9.8 GB, simulation of 1,040 core cycles 12 min at 3.6 GB
      - ``make gate-reset``
 
-The reduced netlist still needs a large machine. Verilator had reached 9.4 GB on the ``gate-track`` build while
+The reduced netlist still needs a large machine, because most of its cells are the acquisition unit, which the
+reduced configuration does not shrink. Verilator had reached 9.4 GB on the ``gate-track`` build while
 still elaborating, before it stopped on the bench's RTL references that the gate build now avoids, and the machine's
 available memory had fallen to 1.4 GB. A second try held 9.6 GB for 96 minutes without finishing and was stopped
 to leave memory for two layouts. A first synthesis, beside the ``gate-rtl`` build and the other jobs, was stopped after 17 minutes when
@@ -865,10 +874,10 @@ the third epoch word (``0x98``) does not read as the first.
 
 Runs not made:
 
-* ``make pnr`` of the blocks in the layout table that have no routed figure above (all but ``nen_time``,
-  ``nen_regs``, ``nen_dump_merge``, ``nen_code`` and the stopped ``nen_code_ram``, ``nen_regs_chan`` and ``nen_epoch``). The ``nen_fe`` layout above
-  predates the normalized notch.
+* ``make pnr`` of ``nen_loop``, ``nen_dma``, ``nen_lane_sched``, ``nen_corr``, ``nen_chctx`` and ``nen_lock`` at
+  ``NEN_CFG_SMALL``, the acquisition sub-units, and ``nen_time`` with the current port budgets.
 * ``make synth`` of ``nen_acq`` at ``NEN_CFG_SMALL``.
 * ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
-  Verilator build does not fit beside the other jobs of the shared machine (see above), so the netlist has not run
-  the 50ms scenario and has not been compared with the RTL.
+  Verilator build does not fit the machine (see above), so the netlist has not run the 50ms scenario and has not
+  been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage
+  and the reserved mode fix of the lane.

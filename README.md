@@ -27,9 +27,12 @@ slave.
 
 Every unit is built and wired at the top level with no input tied off. RF samples cross into the core, pass the
 front end and the ring, are correlated by the lanes, close scalar loops through the loop engine, and land in host
-memory as dump records that match the C reference model bit for bit (`top_smoke`). An acquisition job pushed
-through the registers captures a band, searches it and writes bin and result records that match the acquisition
-model bit for bit (`top_acq`). Lock state, C/N0 and loss of lock in the tracking registers are checked against a lock
+memory as dump records that match the C reference model bit for bit (`top_smoke`). Acquisition jobs of 1,024 to 8,192
+points pushed through the registers capture a band, search it and write bin and result records that match the
+acquisition model bit for bit, with the search cycle count checked from the ports (`top_acq`). Channels
+with 14-stage code pairs, secondary codes and a BOC(1,1) subcarrier loaded by software, FLL-assisted and
+second-order loops track on both bands bit-exact (`top_codes`). Front-end gaps, pulse blanking, AGC histograms and a
+provoked cycle slip with its data-bit records are checked against the models (`top_fe`). Lock state, C/N0 and loss of lock in the tracking registers are checked against a lock
 reference written from the lock chapter, fed with the dumps in host memory (`top_lock`). Commands at named samples,
 PPS and events, AXI stalls and an error response, resets of each domain under traffic, the update latency of 72
 channels, a 2 ms slice of the all-channel run, the epoch record sets of all 72 channels and every register of the
@@ -39,18 +42,18 @@ one Verilator build. Every unit has its own self-checking tests. Tests that stil
 
 | Unit | Function | State |
 | --- | --- | --- |
-| `nen_fe` | sample-domain index tagging and FIFO, gap and overflow handling, DC removal, blanking, two power-normalized LMS notches, requantizer, AGC histograms with snapshot | built, tested bit-exact, laid out on ASAP7 (before the notch change) |
-| `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested |
-| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference, `nen_code` laid out on ASAP7, `nen_code_ram` layout misses hold |
+| `nen_fe` | sample-domain index tagging and FIFO, gap and overflow handling, DC removal, blanking, two power-normalized LMS notches, requantizer, AGC histograms with snapshot | built, tested bit-exact, laid out on ASAP7 |
+| `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested, layout misses hold at BC by 4.0 ps on its macro's write data |
+| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference, both laid out on ASAP7, the code RAM with a falling-edge stage at its macro inputs |
 | `nen_lane` (`nen_corr`, `nen_chctx`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, start hold behind epochs bounded and asserted |
 | `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, `nen_dump_merge` laid out on ASAP7 |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model |
-| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), `nen_epoch` layout misses hold |
-| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), job and records bit-exact at the top (`top_acq`) |
+| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), `nen_epoch` layout misses hold at BC by 6.5 ps on its macro's write data |
+| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
-| `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, `nen_regs` laid out on ASAP7, `nen_regs_chan` layout misses hold |
+| `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, both laid out on ASAP7 |
 | `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` |
 
 ## Documents
@@ -138,15 +141,19 @@ Each figure names the make target that measured it. Targets are the requirements
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
 | full design `nen_top` after synthesis: cells, setup slack at WC | 1,477,002 cells (156 macros, 223,801 flops), +81.4 ps | no negative slack at 2.604 ns | `make synth` |
-| `nen_fe` routed, before the notch change: setup slack at WC, hold slack at BC, DRC | +380.5 ps, +26.4 ps, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
+| `nen_fe` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC (sample clock: +16,725.3 ps, +62.7 and +29.0 ps) | +552.4 ps, +56.4 and +22.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
+| `nen_regs_chan` routed, second attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +892.5 ps, +53.0 and +36.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs_chan` |
+| `nen_epoch` routed, third attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +792.0 ps, +23.1 and -6.5 ps (miss), 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
+| `nen_smem` routed, first attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,016.7 ps, +30.9 and -4.0 ps (miss), 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_smem` |
 | `nen_time` routed with the earlier port budgets (from `clk_i` at its port): setup slack at WC, hold slack at BC, unrouted nets, DRC | +958.3 ps, +20.0 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time` |
 | `nen_regs` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,404.0 ps, +60.1 and +37.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs` |
 | `nen_dump_merge` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,009.6 ps, +100.0 and +44.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_dump_merge` |
 | `nen_code` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,433.1 ps, +67.4 and +30.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_code` |
-| `nen_code_ram` layout, second attempt: worst hold after clock tree synthesis at BC, WC setup | -111.5 ps (stopped at the hold-buffer limit), +861.1 ps | no negative slack | `make pnr BLOCK=nen_code_ram` |
-| synthesis setup slack at WC: fe, smem, lane, loop, time, dma, regs | +523, +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
-| cells after synthesis: lane, loop, fe, dma | 103,838, 31,596, 29,647, 31,954 | | `make synth` |
+| `nen_code_ram` routed, third attempt (falling-edge input stage): setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +667.1 ps, +72.8 and +32.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_code_ram` |
+| synthesis setup slack at WC: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
+| cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
+| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169, 42,453, and 5,986 to 16,882 cells, no negative setup slack | each piece below 40,000 cells | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 48 of the 49 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,418 line points, 99.1% of 1,742 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped, 256 checks | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 908,102 cells (132 macros), +351.5 ps (57 min at `NUM_CORES=1`, peak 4.4 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
@@ -154,7 +161,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Of the units, `nen_fe` (before the notch change), `nen_time`, `nen_regs`, `nen_dump_merge` and `nen_code` are routed with no miss, and `nen_code_ram`, `nen_regs_chan` and `nen_epoch` miss hold in clock tree synthesis. The other units have not been laid out.
+Of the units, `nen_code`, `nen_code_ram`, `nen_dump_merge`, `nen_regs`, `nen_regs_chan` and `nen_fe` are routed with no miss with the current constraints, and `nen_time` with the earlier port budgets. `nen_smem` and `nen_epoch` route clean but miss hold at BC by a few picoseconds on a macro's write data. The lane's halves, `nen_loop`, `nen_dma`, `nen_lane_sched`, `nen_lock` and the acquisition sub-units have not been laid out.
 
 ## Known issues
 
@@ -168,15 +175,15 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `make test` took 10 minutes 13 seconds on eight processors on the sources before the last test-bench clean-up, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 41 minutes on two processors on the submitted sources (`.ci/run` 60 minutes, within the 120-minute limit). The eight-processor run was not repeated on the submitted sources.
-- The first layouts of `nen_regs_chan` and `nen_epoch` stopped in clock tree synthesis on hold (`make pnr BLOCK=nen_regs_chan`, `make pnr BLOCK=nen_epoch`, -123.9 ps and -183.2 ps left at the hold-buffer limit): their inputs run straight into registers, and the port budgets then counted from the ideal clock while the registers see 200 to 400 ps of insertion delay. The port budgets now count from the clock pin of one of the block's own registers (synthesis chapter). `nen_time` and `nen_fe` were routed before that change and have not been routed again. A second layout of `nen_regs_chan` with the current budgets passed clock tree synthesis with no hold violation and no hold buffer, and was stopped in detailed routing (8,670 router violations after the router's first pass), so it has no routed figure. `nen_epoch` has not been laid out again.
-- The layout of `nen_code_ram` misses hold after two attempts and stops at clock tree synthesis (`make pnr BLOCK=nen_code_ram`): hold repair reaches the flow's limit of 1,258 buffers with -111.5 ps left (-92.5 ps at 1,547 buffers in the first attempt). The clock reaches its registers 218 to 285 ps after `clk_i` at BC against a 52 ps minimum input delay, and the macros' own clock tree arrives up to 200 ps later still against the fakeram's 50 ps hold. The synthesis chapter gives the figures and the open fix (a falling-edge access stage).
-- Some requirements are checked only on their unit bench, not at the top level: front-end gaps, the acquisition cycle count and the 500 trials, jitter, the FLL discriminator and second-order filters, the slip flag, AGC histograms, long LFSRs, secondary codes and the subcarrier, FFT sizes other than 2,048, and pulse blanking (on at the top, but no scenario requires a blanked sample). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. Accumulator overflow over 20 ms of full-scale input is checked only in the C model, the generator's Doppler rate and jerk are not checked, and no NumPy tracking model exists. The test plan's table of requirements and checks gives each one.
-- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `top_acq` requires only a nonzero search cycle count, `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
+- The layouts of `nen_smem` (first attempt) and `nen_epoch` (third) route with no DRC violation but miss hold at BC by 4.0 and 6.5 ps (`make pnr BLOCK=nen_smem`, `make pnr BLOCK=nen_epoch`): a register on the rising edge drives a macro's write-data pin directly, the fakeram asks for 50 ps of hold at both corners from its one Liberty view, and the flow's hold repair acted only at WC, where the same pins have 23 to 31 ps. The intended fix, the code RAM's falling-edge input stage in the macro branch of the RAM wrappers, has not been made. The first attempts of `nen_regs_chan` and `nen_epoch` stopped on hold in clock tree synthesis while the port budgets counted from the ideal clock, and the second of `nen_epoch` in global routing before its pins went on four layers (synthesis chapter).
+- Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because `loop_jitter` has no vector dumps. The test plan's table of requirements and checks gives each one.
+- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- A lane is about 104,000 cells after synthesis, so it is laid out as its halves `nen_corr` and `nen_chctx`, whose two output FIFOs (about 17,700 cells) are in neither. The other units wait in the layout queue (see the measured results for those laid out): detailed routing took about 170 minutes for 14,000 cells and 46 minutes for 6,800 cells at `NUM_CORES=2` on the shared machine.
-- `make gate-track` has not run: the Verilator build of the reduced `nen_top` netlist (908,102 cells) reached 9.4 GB while still elaborating in one try, and in a second it held 9.6 GB for 96 minutes without finishing before it was stopped to leave memory for two layouts. So the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, and `make gate-rtl` passes.
+- Not laid out yet: `nen_time` with the current port budgets (routed only with the earlier ones), `nen_loop`, `nen_dma`, `nen_lane_sched`, the lane as `nen_corr` and `nen_chctx` (whose two output FIFOs, about 17,700 cells, are in neither), `nen_lock` and `nen_chctx` at `NEN_CFG_SMALL` (both past 40,000 cells at full size), and the acquisition sub-units. Detailed routing takes 40 to 60 minutes and 10 to 13 GB for 25,000 to 40,000 cells at `NUM_CORES=3`, so two layouts at most run at once on the 24 GB machine.
+- `make gate-track` has not run. The reduced `nen_top` netlist has 908,102 cells, mostly the acquisition unit at full size (see the next item), and its Verilator build held 9.6 GB for 96 minutes without finishing. A netlist flattened by Yosys was estimated from a sample at about 17 GB in Verilator, beyond the machine. So the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist (synthesized from sources before the code RAM's falling-edge stage and the reserved mode fix), and `make gate-rtl` passes.
+- The acquisition unit takes its transform sizes and snapshot RAM from its own package (8,192 points, 32,768 samples) and reads neither `fft_max_points` nor the snapshot size of the configuration struct, so `NEN_CFG_SMALL` does not shrink it. Its FFT engine (144,169 cells) and peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout and cannot be reduced through the configuration struct.
 - Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
