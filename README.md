@@ -96,7 +96,7 @@ are expected on the path.
 | `make gate` | the top at `NEN_CFG_SMALL` synthesized, its netlist on the shared top-level bench's 50ms scenario in Verilator and through reset from X in Icarus (outside CI) |
 | `make gate-rtl` | the same scenario on the RTL at `NEN_CFG_SMALL`, the reference for the gate-level run (outside CI) |
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
-| `make top-50ms`, `make top-r1`, `make top-lock-long` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows (outside CI) |
+| `make top-50ms`, `make top-r1`, `make top-lock-long`, `make top-acq` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows, the acquisition target job at the top (outside CI) |
 
 All top-level tests are scenarios of the shared bench `dv/tb/top_env`, chosen by the `plusargs` file beside each
 test's `tb.f`, so the top level is built once. `make test` starts that build first with every core's build job, so it
