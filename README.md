@@ -107,14 +107,15 @@ top-level build `dv/cover/nen_top_coverage.vlt` keeps coverage to `rtl/top`, `rt
 because instrumenting every file more than doubled its C++ compile (2,409 against 863 processor seconds), while a unit
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
-On a clean clone of the submitted sources pinned to two processors (`taskset -c 0,1`, an empty build folder and an
-empty HOME) `.ci/run` passed in 60 minutes (3,584 s) against the 120-minute limit: package set-up and `make lint`
-1 minute, `make test` 41 minutes (58 passed, `top_notch_near` listed), `make elab` 1 minute, `make formal-ci`
-3 minutes, `make mutants` 14 minutes and `make coverage` 2 seconds, since it only merges the data of `make test`. The
-other six processors ran layouts and a synthesis at the time. On all eight processors of the same machine, on the
-sources before the last test-bench clean-up and the reserved mode fix, `.ci/run` passed in 16 minutes (932 s):
-`make test` 10 minutes 13 seconds (the shared build with its first scenario 329 s), `make elab` 34 seconds,
-`make formal-ci` 1 minute, `make mutants` 3 minutes and `make coverage` 5 seconds.
+On a clean clone of the submitted sources pinned to five processors (`taskset -c 3-7`, an empty build folder and an
+empty HOME) `.ci/run` ran for 43 minutes (2,608 s) while layouts and a long simulation used the other three: package
+set-up and `make lint` about 1 minute, `make test` 33 minutes (60 passed, `top_notch_near` listed), then
+`make elab`, `make formal-ci` and `make mutants` (32 killed, 2 waived, 4 proved) in 10 minutes. `make coverage` then
+failed, because the new clock inverter wrapper had neither a coverage point nor an exclusion. With its exclusion
+added, `make coverage` passed on the same build (99.5% of 1,420 line points, 99.1% of 1,744 branch points, 20 of 20
+cover points). The whole `.ci/run` was not repeated after that one-line fix. The previous sources passed `.ci/run` in
+60 minutes pinned to two processors against the 120-minute limit; the submitted sources, with three more top-level
+scenarios and longer unit runs (about 14 more minutes of processor time in `make test`), were not timed on two.
 
 ## Measured results
 
@@ -154,7 +155,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169, 42,453, and 5,986 to 16,882 cells, no negative setup slack | each piece below 40,000 cells | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
-| line and branch coverage of `rtl/` by 48 of the 49 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,418 line points, 99.1% of 1,742 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` by 50 of the 51 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,420 line points, 99.1% of 1,744 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped, 256 checks | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 908,102 cells (132 macros), +351.5 ps (57 min at `NUM_CORES=1`, peak 4.4 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
 | that netlist from X through reset in Icarus | the 15 control outputs known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
@@ -174,7 +175,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once. Among the scenario includes one 14-line run repeats: the call of the lock reference for one dump in `top_lock` and `top_fe`, which each keep their own outcome type.
-- `make test` took 10 minutes 13 seconds on eight processors on the sources before the last test-bench clean-up, just past the ten-minute aim (`.ci/run` 16 minutes, within half an hour), and 41 minutes on two processors on the submitted sources (`.ci/run` 60 minutes, within the 120-minute limit). The eight-processor run was not repeated on the submitted sources.
+- `make test` took 33 minutes on five processors shared with layouts (`.ci/run` 43 minutes), past the ten-minute aim for `make test`. It has not been timed on an idle eight-processor machine or on two processors on the submitted sources.
 - The layouts of `nen_smem` (first attempt) and `nen_epoch` (third) route with no DRC violation but miss hold at BC by 4.0 and 6.5 ps (`make pnr BLOCK=nen_smem`, `make pnr BLOCK=nen_epoch`): a register on the rising edge drives a macro's write-data pin directly, the fakeram asks for 50 ps of hold at both corners from its one Liberty view, and the flow's hold repair acted only at WC, where the same pins have 23 to 31 ps. The intended fix, the code RAM's falling-edge input stage in the macro branch of the RAM wrappers, has not been made. The first attempts of `nen_regs_chan` and `nen_epoch` stopped on hold in clock tree synthesis while the port budgets counted from the ideal clock, and the second of `nen_epoch` in global routing before its pins went on four layers (synthesis chapter).
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because `loop_jitter` has no vector dumps. The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
