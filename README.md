@@ -154,7 +154,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | synthesis setup slack at WC: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
-| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169, 42,453, and 5,986 to 16,882 cells, no negative setup slack | each piece below 40,000 cells | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
+| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 50 of the 51 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,420 line points, 99.1% of 1,744 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped, 256 checks | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 908,102 cells (132 macros), +351.5 ps (57 min at `NUM_CORES=1`, peak 4.4 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
