@@ -106,7 +106,7 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``make top-50ms`` (50 ms), ``top_50ms`` (2 ms)
    * - Target: one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums searched in at most 2.0 million cycles
      - ``acq_unit`` (from the last captured sample to the result record)
-     - ``make top-acq`` (the full job), ``top_acq`` (7 of its 41 bins and 2 of its 10 sums)
+     - ``make top-acq`` (the full job, not yet run to its end), ``top_acq`` (7 of its 41 bins and 2 of its 10 sums)
    * - Target: decisions agree with the NumPy float search in at least 98% of 500 seeded trials
      - ``make acq-trials`` on the ``acq_unit`` bench, ``acq_trials`` (first 10 trials)
      - Not checked at the top
@@ -694,7 +694,10 @@ targets build the shared bench again at ``-Os`` in ``build/long``, once for all 
   bins 500 Hz apart from -10 kHz, 2,048 points, ten 1 ms non-coherent sums) with its records bit-exact against the
   model, and its search cycles, as the result record gives them and as bounded at the ports, against 2.0 million.
   ``make test`` searches bins 20 to 26 of the same grid with two non-coherent sums, because the full job and the
-  ten milliseconds of signal it captures take about ten minutes of simulation.
+  ten milliseconds of signal it captures take about ten minutes of simulation. The target has not been run to its end on
+  the current scenario. An earlier build of the scenario, run with ``+acq_target``, gave the target job's records
+  bit-exact and 848,371 search cycles (848,389 at the ports) before it stopped on a bench error in a later job's
+  expected bin, which has since been fixed.
 * ``make top-lock-long``: ``top_lock`` with the 50 dB-Hz signal carrying 50 bit/s data until three data bits are
   extracted (bit sync, every bit equal to the generated bit, records bit-exact), and beside it the model chain of
   ``top_lock`` run alone for full windows, each signal alone in its band with the noise tap at an autocorrelation
