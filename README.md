@@ -190,3 +190,4 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The `top_lock` bit-sync run of `make top-lock-long` was made on the sources before the lane's start hold change.
+- `make top-acq` (the acquisition target job at the top level) has not been run to its end on the current scenario. An earlier build run with `+acq_target` gave the target job bit-exact at 848,371 search cycles before stopping on a bench error in a later job, since fixed. The target is met on the unit bench (`make test T=acq_unit`).
