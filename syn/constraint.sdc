@@ -56,8 +56,8 @@ set output_max 0.20
 set output_min 0.00
 
 # The far register hangs on the same balanced clock tree as the block's own, so the core port delays
-# count from the clock pin of one of the block's rising-edge flops. Before the clock tree that pin is ideal, and
-# after it every budget moves with the insertion delay at each corner.
+# count from the clock pin of one of the block's rising-edge flops. Before the clock tree that pin is
+# ideal, and after it every budget moves with the insertion delay at each corner.
 set core_reference {}
 foreach pin [all_registers -rise_clock clk_i -edge_triggered -clock_pins] {
   if {![get_property [get_cells -of_objects $pin] is_memory]} {
