@@ -248,6 +248,25 @@ The verification means that the requirements name are checked as follows.
 
    * - Means
      - Check
+   * - C transaction-level model over DPI, bit-exact on dumps, epochs, acquisition tables and PPS
+     - Dumps in ``lane`` and every top-level scenario, loop updates in ``dv_loop_xcheck``, epochs in ``epoch_unit`` and
+       ``top_epoch``, acquisition tables in ``acq_unit`` and ``top_acq``, PPS edges and residuals in
+       ``top_time``. ``time_pps`` uses a reference of its own in the testbench, not the C model.
+       ``dv_model_selftest`` checks the model against independent calculations.
+   * - Lint: Verilator ``-Wall`` and slang on each shipped build
+     - ``make lint`` on every ``rtl/*.f``, with ``verible-verilog-format --verify`` on every RTL file
+   * - Elaboration with no unintended latch, combinational loop, undriven or multiply driven net
+     - ``make elab`` (Yosys with slang on every ``rtl/*.f``)
+   * - Control state is reset and nothing relies on initial values
+     - Every RTL test starts from random initial state (``+verilator+rand+reset+2``). ``make gate-reset`` takes the
+       netlist at ``NEN_CFG_SMALL`` from X through reset in Icarus and requires every control output known.
+   * - The synthesized netlist passes one top-level test
+     - ``make gate-track`` (the 50ms scenario on the ``NEN_CFG_SMALL`` netlist against ``make gate-rtl``). It has not
+       run to its end, a listed known issue.
+   * - Core at 384 MHz on ASAP7, every net routed with no DRC violation and no negative setup or hold slack at the
+       slow and fast corners
+     - ``make pnr BLOCK=<unit>`` for the units laid out and ``make synth`` for the full design (setup only), as the
+       synthesis chapter gives them. Units not laid out and the hold misses are listed known issues.
    * - galois checks the LFSR sequences
      - ``code_galois``
    * - NumPy floating-point acquisition model
