@@ -172,10 +172,11 @@ every case that answers SLVERR. An address in no window answers SLVERR from the 
 
 The decoder adds three cycles to the timing that the registers chapter gives at a block, two ahead of the block's
 handshake and one behind its response. We count from the cycle a in which ``nen_top`` accepts the transaction
-(``aw_ready`` and ``w_ready``, or ``ar_ready``, high). A register of the main block (window 0x0_0000) executes the
-access in cycle a + 3. A written value is in force from cycle a + 4, a read returns the value of cycle a + 3, and
-``b_valid`` or ``r_valid`` rises in cycle a + 5, except for a push, which waits in addition for the command queue's
-decision. An address in no window is answered in cycle a + 2.
+(``aw_ready`` and ``w_ready``, or ``ar_ready``, high). A register of the main, channel or acquisition block executes
+the access in cycle a + 3. A written value is in force from cycle a + 4, a read returns the value of cycle a + 3, and
+``b_valid`` or ``r_valid`` rises in cycle a + 5. A command push waits in addition for the command queue's decision,
+and an access of the memory-code window for the code RAM. The tracking block executes in cycle a + 3 as well and
+answers one cycle later, in cycle a + 6. An address in no window is answered in cycle a + 2.
 
 The decoder accepts a write once AW and W are both valid, and a read once AR is valid, in the cycle after it finds them
 waiting while idle. When both kinds wait in that cycle it takes the write first, unless the transaction it served last
@@ -531,6 +532,9 @@ free and every outcome listed is correct.
        next one.
    * - a coefficient write and a dump of the same channel
      - The dump uses one coefficient set whole, the old or the new.
+   * - a coefficient write and a commit of the same channel
+     - A commit leaves the coefficients as they are and a coefficient write leaves the filter state, so both take
+       effect whatever their order.
    * - a loop update and a commit of the same channel
      - The commit raises the generation. An update that the lane receives after the commit is dropped as stale, and
        whether a dump of the old track in flight at the commit still updates the old track is free. The new track
@@ -597,6 +601,14 @@ free and every outcome listed is correct.
    * - a ring slot still held and the ring writer
      - The writer overwrites it, marks the block overrun and counts it in ``RING_OVERRUNS`` (channel-block interrupt
        bit 2 + band). A channel that reaches the block stops, and its dumps from that block carry the overrun flag.
+   * - an acquisition push and the start of a queued job
+     - The push is judged on the jobs waiting in the cycle it executes (a + 3), before that cycle's start. With four
+       jobs waiting it answers SLVERR even when one of them starts in that cycle.
+   * - a write of a tracking setting and dumps in the lock unit
+     - A dump takes its channel's ``CHAN_CFG`` when the lock unit takes it, and ``LOCK_THRESHOLD``, ``SYNC_CTRL`` and
+       ``RECORD_BITS`` when it passes the stage that uses each, so a change can reach dumps already in flight (lock
+       detection chapter, section Settings). Software changes a channel's ``CHAN_CFG`` only ahead of a commit that
+       restarts it.
    * - an acquisition push and a reset of the job's band
      - A capture job of that band ends with status BandReset or captures from the band's new sample count. Which one
        is free when the push and the reset are close together.
