@@ -175,8 +175,9 @@ handshake and one behind its response. We count from the cycle a in which ``nen_
 (``aw_ready`` and ``w_ready``, or ``ar_ready``, high). A register of the main, channel or acquisition block executes
 the access in cycle a + 3. A written value is in force from cycle a + 4, a read returns the value of cycle a + 3, and
 ``b_valid`` or ``r_valid`` rises in cycle a + 5. A command push waits in addition for the command queue's decision,
-and an access of the memory-code window for the code RAM. The tracking block executes in cycle a + 3 as well and
-answers one cycle later, in cycle a + 6. An address in no window is answered in cycle a + 2.
+and an access of the memory-code window, other than a write of a low half, for the code RAM. The tracking block
+executes in cycle a + 3 as well and answers one cycle later, in cycle a + 6. An address in no window is answered in
+cycle a + 2.
 
 The decoder accepts a write once AW and W are both valid, and a read once AR is valid, in the cycle after it finds them
 waiting while idle. When both kinds wait in that cycle it takes the write first, unless the transaction it served last
