@@ -473,10 +473,13 @@ that a forward step passes still fires, with a saturated residual and ``PPS_STAT
 sample or more. While PPS is disabled (``TIME_CTRL`` bit 0 clear at the last PPS commit) no edge fires.
 
 A write of ``TIME_COMMIT`` that ``nen_top`` accepts in cycle a strobes the time base in cycle w = a + 4, the cycle
-before ``b_valid`` rises, and the time base chapter counts the commit's effect from w. The time base takes every
-shadow value (``TIME_CTRL``, rate, step, PPS and epoch registers) in cycle w. So a commit uses every shadow write
-answered before the commit was accepted, and no shadow write after, including one issued right after the commit's
-response, which waits for the next commit. A write of ``TIME_CAPTURE`` accepted in cycle a latches ``TB(a + 3)``, the
+before ``b_valid`` rises, and the time base chapter counts the commit's effect from w. Each bit of the commit takes
+the shadow values of its own group in cycle w: the rate (``TIME_RATE``), the phase step (``TIME_STEP``), the PPS
+(``TIME_CTRL`` bit 0, ``PPS_INSTANT``, ``PPS_OFFSET`` and ``PPS_PERIOD``) and the epoch schedule (``TIME_CTRL`` bit 1,
+``EPOCH_FIRST``, ``EPOCH_PERIOD`` and ``EPOCH_BAND1_OFFSET``). So a commit uses every shadow write answered before the
+commit was accepted, and no shadow write after, including one issued right after the commit's response, which waits
+for the next commit. ``PPS_PULSE`` and ``EVENT_CTRL`` have no shadow. A pulse width is taken at each PPS edge, and
+event settings are in force from cycle a + 4 of their write. A write of ``TIME_CAPTURE`` accepted in cycle a latches ``TB(a + 3)``, the
 time base two cycles before ``b_valid`` rises, into ``TIME_NOW``, and every read accepted after its response returns
 that value until the next capture.
 
