@@ -479,9 +479,10 @@ the shadow values of its own group in cycle w: the rate (``TIME_RATE``), the pha
 ``EPOCH_FIRST``, ``EPOCH_PERIOD`` and ``EPOCH_BAND1_OFFSET``). So a commit uses every shadow write answered before the
 commit was accepted, and no shadow write after, including one issued right after the commit's response, which waits
 for the next commit. ``PPS_PULSE`` and ``EVENT_CTRL`` have no shadow. A pulse width is taken at each PPS edge, and
-event settings are in force from cycle a + 4 of their write. A write of ``TIME_CAPTURE`` accepted in cycle a latches ``TB(a + 3)``, the
-time base two cycles before ``b_valid`` rises, into ``TIME_NOW``, and every read accepted after its response returns
-that value until the next capture.
+event settings are in force from cycle a + 4 of their write.
+
+A write of ``TIME_CAPTURE`` accepted in cycle a latches ``TB(a + 3)``, the time base two cycles before ``b_valid``
+rises, into ``TIME_NOW``, and every read accepted after its response returns that value until the next capture.
 
 An enabled event input records each selected edge with the time base of the cycle in which its synchronizer first
 captured the new level, exactly (time base chapter, section Events). Each input passes two synchronizer flops and an
