@@ -267,6 +267,10 @@ The verification means that the requirements name are checked as follows.
        slow and fast corners
      - ``make pnr BLOCK=<unit>`` for the units laid out and ``make synth`` for the full design (setup only), as the
        synthesis chapter gives them. Units not laid out and the hold misses are listed known issues.
+   * - RF chip, IMU and host memory as testbench models behind the ports
+     - The RF driver, the AXI4 memory model and the AXI4-Lite host of ``dv/common``, each with its self-test
+       (``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``). ``top_time`` drives the event inputs as the IMU and the
+       time marks.
    * - galois checks the LFSR sequences
      - ``code_galois``
    * - NumPy floating-point acquisition model
