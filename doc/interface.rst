@@ -526,7 +526,9 @@ free and every outcome listed is correct.
        response returns that capture. ``PPS_ERROR``, ``PPS_STATUS``, ``PPS_COUNT`` and ``PPS_TIME`` change only at an
        edge, so a set read between two reads of ``PPS_COUNT`` that agree belongs to one edge. ``PPS_NEXT`` also changes
        at a PPS commit, which replaces the instant. The front-end statistics are consistent while ``FE_SNAPSHOT`` holds
-       them.
+       them. ``CMD_STATUS`` and ``CMD_STATUS_INDEX`` describe the head outcome until it is popped. The words of the
+       tracking channel maps (``LOCKED``, ``SYNCED`` and the loss, sync and slip status) are live, so a set of three
+       reads may see a channel's bit change between words.
    * - a front-end commit while an earlier one is still pending
      - The newer settings replace the pending ones, and the next entry popped adopts them.
    * - a channel commit or a coefficient write while the previous one is busy
