@@ -21,7 +21,7 @@ export BUILD
 
 tops = $(shell sed -n '1s|^// top:||p' $(1))
 
-.PHONY: all lint test elab coverage formal formal-ci mutants mutant-proof mutant-miter clean FORCE
+.PHONY: all lint test elab cdc coverage formal formal-ci mutants mutant-proof mutant-miter clean FORCE
 
 all: lint test elab
 
@@ -52,6 +52,23 @@ $(BUILD)/lint/format.ok: FORCE
 	  out=$$(verible-verilog-format --verify $$file 2>&1) && test -z "$$out" || \
 	    { echo "$${out:-$$file: verible-verilog-format failed}" | head -n 5; status=1; }; \
 	done; exit $$status
+	@touch $@
+
+# CLOCK DOMAINS
+# Yosys with slang flattens each build of CDC_TOPS and checks the clock of every register and
+# every path between the core and the sample clocks (dv/cdc/clock_domains.tcl). A Yosys error,
+# a finding or a report line that the script did not write fails the check.
+CDC_TOPS = nen_fe nen_top
+
+cdc: $(patsubst %,$(BUILD)/cdc/%.ok,$(CDC_TOPS))
+
+$(BUILD)/cdc/%.ok: rtl/%.f FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@yosys -q -l $(@D)/$*.log -p "tcl dv/cdc/clock_domains.tcl $< $*" > $(@D)/$*.report 2>&1; \
+	  status=$$?; head -n 60 $(@D)/$*.report; \
+	  test $$status -eq 0 && grep -qx 'cdc $*: PASS' $(@D)/$*.report && \
+	    ! grep -v -E '^cdc $*( finding)?: ' $(@D)/$*.report
 	@touch $@
 
 # TESTS
