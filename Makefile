@@ -57,10 +57,11 @@ $(BUILD)/lint/format.ok: FORCE
 # CLOCK DOMAINS
 # Yosys with slang flattens each build of CDC_TOPS and checks the clock of every register and
 # every path between the core and the sample clocks (dv/cdc/clock_domains.tcl). A Yosys error,
-# a finding or a report line that the script did not write fails the check.
+# a finding or a report line that the script did not write fails the check. The crossings of
+# dv/cdc/planted.txt, each planted in a copy of rtl/, must all be reported.
 CDC_TOPS = nen_fe nen_top
 
-cdc: $(patsubst %,$(BUILD)/cdc/%.ok,$(CDC_TOPS))
+cdc: $(patsubst %,$(BUILD)/cdc/%.ok,$(CDC_TOPS)) $(BUILD)/cdc/planted.ok
 
 $(BUILD)/cdc/%.ok: rtl/%.f FORCE
 	@mkdir -p $(@D)
@@ -69,6 +70,12 @@ $(BUILD)/cdc/%.ok: rtl/%.f FORCE
 	  status=$$?; head -n 60 $(@D)/$*.report; \
 	  test $$status -eq 0 && grep -qx 'cdc $*: PASS' $(@D)/$*.report && \
 	    ! grep -v -E '^cdc $*( finding)?: ' $(@D)/$*.report
+	@touch $@
+
+$(BUILD)/cdc/planted.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@dv/cdc/planted.sh
 	@touch $@
 
 # TESTS
