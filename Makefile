@@ -28,7 +28,7 @@ all: lint test elab
 # LINT
 RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
 
-lint: $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(FILELISTS)) $(BUILD)/lint/format.ok
+lint: $(patsubst rtl/%.f,$(BUILD)/lint/%.ok,$(FILELISTS)) $(BUILD)/lint/format.ok cdc
 
 $(BUILD)/lint/%.ok: rtl/%.f FORCE
 	@mkdir -p $(@D)
@@ -58,7 +58,7 @@ $(BUILD)/lint/format.ok: FORCE
 # Yosys with slang flattens each build of CDC_TOPS and checks the clock of every register and
 # every path between the core and the sample clocks (dv/cdc/clock_domains.tcl). A Yosys error,
 # a finding or a report line that the script did not write fails the check. The crossings of
-# dv/cdc/planted.txt, each planted in a copy of rtl/, must all be reported.
+# dv/cdc/planted.txt, each planted in a copy of rtl/, must all be reported. make lint runs it.
 CDC_TOPS = nen_fe nen_top
 
 cdc: $(patsubst %,$(BUILD)/cdc/%.ok,$(CDC_TOPS)) $(BUILD)/cdc/planted.ok
