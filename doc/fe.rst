@@ -507,6 +507,67 @@ Resets
 
 A band reset that starts during a core reset raises no event, because the core has no history of the band then.
 
+Clock domains
+-------------
+
+Every crossing between a sample clock and ``clk_i`` is one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Direction
+     - Synchronized by
+   * - FIFO write pointer, Gray coded
+     - sample to core
+     - ``u_fifo.u_wr_gray_sync``
+   * - FIFO read pointer, Gray coded
+     - core to sample
+     - ``u_fifo.u_rd_gray_sync``
+   * - read side out of reset (``rd_open_q``)
+     - core to sample
+     - ``u_fifo.u_rd_open_sync``
+   * - drop counter, Gray coded
+     - sample to core
+     - ``u_dropped_sync``
+   * - FIFO reset, both resets combined
+     - either
+     - ``u_fifo.u_wr_reset_sync``, ``u_fifo.u_rd_reset_sync``
+   * - FIFO storage, read by the core at ``rd_ptr_q``
+     - sample to core
+     - none, because an entry is read only after the synchronized write pointer shows it written, and it is not
+       written again before the synchronized read pointer shows it read
+
+``make cdc``, which ``make lint`` runs, checks this structure on the RTL. Yosys reads ``nen_fe`` and ``nen_top``
+through slang, flattened, and the check fails on any finding, on a Yosys error or on a report line it does not expect.
+We flatten the whole of ``nen_top`` instead of checking its hierarchy port by port. Reading and checking it takes about
+43 s of processor time and 1 GB (``make cdc``), and the flattened netlist shows every register of the design, so a
+sample clock that reached anything other than its own front end would be found wherever it went. The check requires
+that:
+
+* every register and memory runs on ``clk_i`` (or its inversion in ``nen_clk_inv``) or on exactly one sample clock,
+  and only constant tables run on none,
+* the registers and memories on ``sample_clk_i[b]`` are exactly the sample-domain part of band b's front end, which
+  is the capture registers, the FIFO's write pointers and storage, its write-side reset synchronizer and the
+  synchronizers of the read pointer and of ``rd_open_q``,
+* a path from a register on one clock into a register on another ends at the data input of a first stage of
+  ``nen_sync`` or ``nen_reset_sync``, and no sample-domain path reaches an output port,
+* such a first stage is fed straight from a register, with no logic between, and drives only its second stage,
+* the RF inputs of band b reach only its own sample domain, ``sample_rst_ni[b]`` reaches other domains only at reset
+  synchronizers, ``rst_ni`` reaches a sample domain only at them, and no other input port reaches a sample domain,
+* no clock is used as data.
+
+The FIFO storage is the one declared exception, as in the table. Its read data count as a core-domain source. The
+check follows whole wires, so a bus that mixes domains can give a false finding, but a crossing is never missed on that
+account. Whether the synchronized buses change one bit at a time is behaviour, not structure, and the assertions
+``WriteGrayOneBit`` and ``ReadGrayOneBit`` of ``nen_fifo_async`` and ``GrayOneBit`` of ``nen_fe_capture`` check it in
+simulation. The check runs on the RTL, not on the synthesized netlist.
+
+To show that the check can fail, ``make cdc`` also plants each crossing of ``dv/cdc/planted.txt`` in a copy of the RTL
+(a core register reading the drop counter past its synchronizer, the write side comparing the unsynchronized read
+pointer, the read side taking its valid from the unsynchronized write pointer, a synchronizer clocked by the sample
+clock, and logic in front of a synchronizer) and fails unless each copy fails the check with its expected finding.
+
 Pipeline
 --------
 
