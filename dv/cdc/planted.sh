@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Runs the clock-domain check of nen_fe on copies of rtl/, each with one crossing of planted.txt
-# (file | text | replacement | expected finding, with \n for a line break), and fails unless every
-# copy fails the check with its expected finding.
 set -uo pipefail
 
 rows=dv/cdc/planted.txt
@@ -16,6 +13,8 @@ trim() {
 
 status=0
 number=0
+# Each row is file | text | replacement | expected finding, with \n for a line break. Every copy
+# must fail the check of nen_fe with its expected finding.
 while IFS= read -r row || [[ -n $row ]]; do
   number=$((number + 1))
   IFS='|' read -r file old new expected extra <<<"$row"
