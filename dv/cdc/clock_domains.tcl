@@ -91,7 +91,7 @@ proc expect_none {check expr} {
 # DESIGN
 yosys read_slang -f $file_list --top $top -D SYNTHESIS
 yosys hierarchy -check -top $top
-yosys proc
+yosys proc -noopt
 yosys memory_collect
 yosys splitnets -ports -format _ w:sample_clk_i w:sample_rst_ni w:rf_*
 yosys opt_clean
