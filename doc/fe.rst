@@ -541,7 +541,7 @@ Every crossing between a sample clock and ``clk_i`` is one of these:
 ``make cdc``, which ``make lint`` runs, checks this structure on the RTL. Yosys reads ``nen_fe`` and ``nen_top``
 through slang, flattened, and the check fails on any finding, on a Yosys error or on a report line it does not expect.
 We flatten the whole of ``nen_top`` instead of checking its hierarchy port by port. Reading and checking it takes about
-40 s of processor time and 1 GB (``make cdc``), and the flattened netlist shows every register of the design, so a
+30 s of processor time and 1 GB (``make cdc``), and the flattened netlist shows every register of the design, so a
 sample clock that reached anything other than its own front end would be found wherever it went. The check requires
 that:
 
