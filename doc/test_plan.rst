@@ -31,8 +31,8 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
      - ``fe_cdc``, ``fe_overflow``, ``common_fifo_async``, ``smem_ring``, ``sched_unit``
      - ``top_50ms`` (+100 and -100 ppm), ``make top-50ms`` (also both at +100 ppm), ``top_r1``
    * - Each sample clock stays in its own domain up to the front-end FIFOs
-     - Not checked (a property of the structure, and no clock-domain check is run)
-     - Not checked
+     - ``make cdc`` on ``nen_fe``, with five planted crossings it must report (structural, on the RTL)
+     - ``make cdc`` on the flattened ``nen_top``
    * - Registers through the 32-bit AXI4-Lite slave, shadow and commit
      - ``regs_map`` (blocks alone), ``regs_system``, ``lock_regs``, ``acq_regs``
      - ``regs_map`` (every register of the four headers), ``top_smoke`` (channel header), commits in ``top_time``
@@ -172,7 +172,8 @@ Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
        Prompt power above early and late checks the wipe-off apart from the model on the subcarrier channels and
        on the secondary-code channel that integrates two periods.
    * - The RTL hard-codes no code other than GPS L1 C/A
-     - Not checked
+     - Not checked by a test. Read in ``rtl/``: the only code constant is the reset value of the channel code
+       settings (C/A PRN 1), and both shift registers take their taps and starting state from software
      - Not checked
    * - Every phase accumulator steps exactly, and corrections are counted
      - ``lane``, ``lane_unit``, ``loop_unit``
