@@ -321,9 +321,9 @@ Unit tests
        float model taken from the fixed-point state before the dump. The tolerance is carried from the chapter's
        quantization: normalization to 16 bits, CORDIC truncation and residual, rounding of the angles, one 2^-64 floor
        per gain term and the floors of the corrections, which comes to about one LSB of the carrier correction. The
-       float model also closes the loop on a Python copy of the correlator model with the same noise (replayed first
-       with the engine's updates, which must give every logged dump exactly), and its pooled jitter must lie within
-       1 dB of the expressions and within the linearized quantization bound of the engine's.
+       float model also closes the loop on the same C correlator model, loaded as a shared object, with the same noise
+       (replayed first with the engine's updates, which must give every logged dump exactly), and its pooled jitter
+       must lie within 1 dB of the expressions and within the linearized quantization bound of the engine's.
    * - ``dv_loop_closure``
      - The generator, front-end, lane and loop models chained without the RTL, with the default taps and loop
        coefficients of the top-level benches (15 Hz third-order PLL, 1 Hz DLL, 1 ms). Two C/A channels at 45 dB-Hz,

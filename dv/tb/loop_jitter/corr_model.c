@@ -27,6 +27,8 @@ typedef struct {
   int64_t code_base;    // 2^-48 chip per sample
   int32_t carr_correction;
   int64_t code_correction;
+  double carr_float;    // corrections of the float loop, which may be fractional
+  double code_float;
   double carr_phase;
   double code_phase;
   int bit;
@@ -179,12 +181,13 @@ void jitter_dump(int c, int *acc) {
       code + code_rate * T / 2.0 + setup.code_per_carrier * m->doppler_rate * T * T / 6.0;
 
   // local NCOs, stepping exactly
-  int32_t carr_step = (int32_t)((uint32_t)m->carr_base + (uint32_t)m->carr_correction);
-  int64_t code_step = m->code_base + m->code_correction;
+  int32_t carr_word = (int32_t)((uint32_t)m->carr_base + (uint32_t)m->carr_correction);
+  double carr_step = (double)carr_word + m->carr_float;
+  double code_step = (double)(m->code_base + m->code_correction) + m->code_float;
   double nco_freq = carr_step / 4294967296.0 * fs;
   double nco_rate = code_step / 281474976710656.0 * fs;
-  double carr_advance = (double)carr_step * setup.samples / 4294967296.0;
-  double code_advance = (double)code_step * setup.samples / 281474976710656.0;
+  double carr_advance = carr_step * setup.samples / 4294967296.0;
+  double code_advance = code_step * setup.samples / 281474976710656.0;
   double phase_mean = m->carr_phase + carr_advance / 2.0;
   double replica_mean = m->code_phase + code_advance / 2.0;
 
@@ -242,22 +245,47 @@ void jitter_update(int c, int carr_correction, long long code_correction) {
   }
 }
 
+// Corrections of a floating-point loop, in 2^-32 cycle and 2^-48 chip per sample
+void jitter_steer(int c, double carr_correction, double code_correction) {
+  setup.ch[c].carr_correction = 0;
+  setup.ch[c].code_correction = 0;
+  setup.ch[c].carr_float = carr_correction;
+  setup.ch[c].code_float = code_correction;
+}
+
+// Phase (rad) and code (chip) errors of the channel's dumps so far, returns their number
+int jitter_errors(int c, double *phase_error, double *code_error) {
+  size_t first = (size_t)c * setup.dumps;
+  memcpy(phase_error, setup.phase_error + first, (size_t)setup.count[c] * sizeof(double));
+  memcpy(code_error, setup.code_error + first, (size_t)setup.count[c] * sizeof(double));
+  return setup.count[c];
+}
+
+// Without an output line in the parameters nothing is written.
 int jitter_close(void) {
-  FILE *f = fopen(setup.output, "w");
-  if (!f) return -1;
-  fprintf(f, "channel,dump,phase_error_rad,code_error_chip\n");
-  for (int c = 0; c < setup.channels; c++) {
-    for (int k = 0; k < setup.count[c]; k++) {
-      size_t i = (size_t)c * setup.dumps + k;
-      fprintf(f, "%d,%d,%.9e,%.9e\n", c, k, setup.phase_error[i], setup.code_error[i]);
+  int status = 0;
+  if (setup.output[0]) {
+    FILE *f = fopen(setup.output, "w");
+    if (f) {
+      fprintf(f, "channel,dump,phase_error_rad,code_error_chip\n");
+      for (int c = 0; c < setup.channels; c++) {
+        for (int k = 0; k < setup.count[c]; k++) {
+          size_t i = (size_t)c * setup.dumps + k;
+          fprintf(f, "%d,%d,%.9e,%.9e\n", c, k, setup.phase_error[i], setup.code_error[i]);
+        }
+      }
+      fclose(f);
+    } else {
+      status = -1;
     }
   }
-  fclose(f);
   if (setup.update_log) fclose(setup.update_log);
   setup.update_log = NULL;
   free(setup.phase_error);
   free(setup.code_error);
-  return 0;
+  setup.phase_error = NULL;
+  setup.code_error = NULL;
+  return status;
 }
 
 #ifdef __cplusplus

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Closed-loop carrier and code jitter of nen_loop against the thermal-noise expressions."""
 
+import ctypes
 import math
 import os
 import subprocess
@@ -11,10 +12,8 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "tests", "loop_jitter")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import loop_float  # noqa: E402
-from correlator import Correlator  # noqa: E402
 
 CN0_DBHZ = 45.0
 INTEGRATION = 0.010
@@ -134,7 +133,8 @@ def extra_coefficients():
     return sets
 
 
-def write_params(path, coef, output, updates):
+def write_params(path, coef, output=None, updates=None):
+    """Parameters of the C correlator model. Without output and updates it writes no logs."""
     rng = np.random.default_rng(20240917)
     lines = [
         f"channels {CHANNELS + EXTRA}",
@@ -145,10 +145,12 @@ def write_params(path, coef, output, updates):
         f"chip_rate {CHIP_RATE}",
         f"code_per_carrier {CODE_PER_CARRIER:.15e}",
         f"sigma {SIGMA}",
-        f"output {output}",
-        f"updates {updates}",
-        "coef " + " ".join(str(c) for c in coef),
     ]
+    if output:
+        lines.append(f"output {output}")
+    if updates:
+        lines.append(f"updates {updates}")
+    lines.append("coef " + " ".join(str(c) for c in coef))
     for ch, values in enumerate(extra_coefficients()):
         lines.append(f"channel_coef {CHANNELS + ch} " + " ".join(str(c) for c in values))
     lines += [f"invalid {ch} {period}" for ch, period in INVALID.items()]
@@ -169,21 +171,34 @@ def write_params(path, coef, output, updates):
         f.write("\n".join(lines) + "\n")
 
 
-def read_params(path):
-    """Setup and channel lines as the C correlator model reads them."""
-    setup, channels, coef = {}, {}, {}
-    with open(path) as f:
-        for line in f:
-            name, *values = line.split()
-            if name == "channel":
-                channels[int(values[0])] = [int(values[1])] + [float(v) for v in values[2:]]
-            elif name == "coef":
-                coef["all"] = [int(v) for v in values]
-            elif name == "channel_coef":
-                coef[int(values[0])] = [int(v) for v in values[1:]]
-            elif name not in ("output", "updates", "invalid", "hybrid"):
-                setup[name] = float(values[0])
-    return setup, channels, coef
+def correlator_model():
+    """The C correlator model of the simulation as a shared object, for the float loop."""
+    library = os.path.join(BUILD, "corr_model.so")
+    command = [
+        os.environ.get("CC", "cc"), "-O2", "-fPIC", "-shared", "-o", library,
+        "dv/tb/loop_jitter/corr_model.c", "dv/tb/loop_unit/loop_model.c", "-lm",
+    ]
+    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-4000:])
+        sys.exit("loop_jitter: correlator model build failed")
+    model = ctypes.CDLL(library)
+    model.jitter_open.argtypes = [ctypes.c_char_p]
+    model.jitter_coef.argtypes = [ctypes.c_int, ctypes.c_int]
+    model.jitter_dump.argtypes = [ctypes.c_int, ctypes.POINTER(ctypes.c_int)]
+    model.jitter_dump.restype = None
+    model.jitter_update.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_longlong]
+    model.jitter_update.restype = None
+    model.jitter_steer.argtypes = [ctypes.c_int, ctypes.c_double, ctypes.c_double]
+    model.jitter_steer.restype = None
+    model.jitter_errors.argtypes = [ctypes.c_int, ctypes.POINTER(ctypes.c_double), ctypes.POINTER(ctypes.c_double)]
+    return model
+
+
+def open_model(model, params):
+    status = model.jitter_open(params.encode())
+    if status != 0:
+        sys.exit(f"loop_jitter: correlator model cannot read {params} ({status})")
 
 
 def build():
@@ -256,29 +271,40 @@ def check_updates(path, coef_sets):
     return checks, failures
 
 
-def float_loop(setup, channels, coef_sets, rows):
+def float_loop(correlator, params, coef_sets, rows):
     """The float model closes the loop on the correlator model with the same noise. The correlator is first replayed
     with the engine's own updates, which must give back the logged accumulators exactly."""
-    phase_error, code_error = [], []
+    acc = (ctypes.c_int * 6)()
     replay_failures = 0
-    steps = []
+    open_model(correlator, params)
     for ch in range(CHANNELS):
         mine = rows[rows[:, 0] == ch]
         mine = mine[np.argsort(mine[:, 1])]
-        replay = Correlator(setup, *channels[ch])
         for row in mine:
-            if replay.dump() != [int(v) for v in row[4:10]]:
+            correlator.jitter_dump(ch, acc)
+            if list(acc) != [int(v) for v in row[4:10]]:
                 replay_failures += 1
-            replay.steer(int(row[10]), int(row[11]))
+            correlator.jitter_update(ch, int(row[10]), int(row[11]))
+    correlator.jitter_close()
 
-        correlator = Correlator(setup, *channels[ch])
+    phase_error, code_error = [], []
+    steps = []
+    open_model(correlator, params)
+    for ch in range(CHANNELS):
         model = loop_float.Channel(coef_sets[ch])
         for _ in range(DUMPS):
-            (carrier, code), bound = model.step(correlator.dump())
-            correlator.steer(carrier * 2.0**32, code * 2.0**48, exact=False)
+            correlator.jitter_dump(ch, acc)
+            (carrier, code), bound = model.step(list(acc))
+            correlator.jitter_steer(ch, carrier * 2.0**32, code * 2.0**48)
             steps.append(bound)
-        phase_error.append(np.array(correlator.phase_error))
-        code_error.append(np.array(correlator.code_error))
+        phase = np.zeros(DUMPS)
+        chips = np.zeros(DUMPS)
+        pointer = ctypes.POINTER(ctypes.c_double)
+        if correlator.jitter_errors(ch, phase.ctypes.data_as(pointer), chips.ctypes.data_as(pointer)) != DUMPS:
+            sys.exit(f"loop_jitter: correlator model gave the wrong number of errors on channel {ch}")
+        phase_error.append(phase)
+        code_error.append(chips)
+    correlator.jitter_close()
     return phase_error, code_error, replay_failures, steps
 
 
@@ -314,10 +340,13 @@ def main():
     print("loop_jitter: coefficients")
     coef = design()
     params = os.path.join(BUILD, "params.txt")
+    model_params = os.path.join(BUILD, "model_params.txt")
     output = os.path.join(BUILD, "errors.csv")
     updates = os.path.join(BUILD, "updates.csv")
     build()
+    correlator = correlator_model()
     write_params(params, coef, output, updates)
+    write_params(model_params, coef)
     for path in (output, updates):
         if os.path.exists(path):
             os.remove(path)
@@ -357,8 +386,9 @@ def main():
         errors.append(f"engine jitter outside {LIMIT_DB} dB of the expressions")
 
     # FLOAT MODEL
-    setup, channels, coef_lines = read_params(params)
-    coef_sets = [coef_lines.get(ch, coef_lines["all"]) for ch in range(CHANNELS + EXTRA)]
+    open_model(correlator, model_params)
+    coef_sets = [[correlator.jitter_coef(ch, k) for k in range(17)] for ch in range(CHANNELS + EXTRA)]
+    correlator.jitter_close()
     checks, failures = check_updates(updates, coef_sets)
     for line in failures[:10]:
         print("  " + line)
@@ -366,7 +396,7 @@ def main():
         errors.append(f"{len(failures)} of {checks} update values outside the float model's bound")
 
     rows = np.loadtxt(updates, delimiter=",", skiprows=1, dtype=np.int64)
-    float_phase, float_code, replay_failures, steps = float_loop(setup, channels, coef_sets, rows)
+    float_phase, float_code, replay_failures, steps = float_loop(correlator, model_params, coef_sets, rows)
     if replay_failures:
         errors.append(f"correlator replay differs from the logged dumps in {replay_failures} dumps")
     float_pll, float_dll = pooled(float_phase, float_code, "float model", pll_theory, dll_theory)
