@@ -255,7 +255,8 @@ The verification means that the requirements name are checked as follows.
        that the model's capture produced, so the capture itself is checked only bit-exact against the C model.
    * - NumPy floating-point tracking model
      - ``loop_jitter``, with ``dv/model/loop_float.py`` against every update of the loop engine and a float loop
-       closed on the same noise. Vector dumps, commits and stale generations are not compared with it.
+       closed on the same noise. Commits and stale generations are not compared with it. Vector dumps cannot be, because
+       the engine gives no update for them and reports no discriminator.
    * - IF generator at set C/N0, Doppler, dynamics, interference and clock offset
      - ``dv_model_selftest`` checks C/N0, Doppler, Doppler rate and jerk, clock offset and interference.
    * - Proof of the lane scheduler at two lanes and three contexts

@@ -177,7 +177,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once. Among the scenario includes one 14-line run repeats: the call of the lock reference for one dump in `top_lock` and `top_fe`, which each keep their own outcome type.
 - `make test` took 33 minutes on five processors shared with layouts (`.ci/run` 43 minutes), past the ten-minute aim for `make test`. It has not been timed on an idle eight-processor machine or on two processors on the submitted sources.
 - The layouts of `nen_smem` (first attempt) and `nen_epoch` (third) route with no DRC violation but miss hold at BC by 4.0 and 6.5 ps (`make pnr BLOCK=nen_smem`, `make pnr BLOCK=nen_epoch`): a register on the rising edge drives a macro's write-data pin directly, the fakeram asks for 50 ps of hold at both corners from its one Liberty view, and the flow's hold repair acted only at WC, where the same pins have 23 to 31 ps. The intended fix, the code RAM's falling-edge input stage in the macro branch of the RAM wrappers, has not been made. The first attempts of `nen_regs_chan` and `nen_epoch` stopped on hold in clock tree synthesis while the port budgets counted from the ideal clock, and the second of `nen_epoch` in global routing before its pins went on four layers (synthesis chapter).
-- Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because `loop_jitter` has no vector dumps. The test plan's table of requirements and checks gives each one.
+- Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
