@@ -280,6 +280,36 @@
     chans[k].model_end = upto;
   endfunction
 
+  // Flags of a dump as the lock reference takes them
+  function automatic int lock_flags(dump_t d);
+    return 32'({
+      d.flags.band_gen, 3'b0, d.flags.blanked, d.flags.overrun, d.flags.overflow, d.flags.gap, d.flags.valid
+    });
+  endfunction
+
+  // One dump into the lock reference. Returns its outcome word, with the PLI and the words of a
+  // data-bit record.
+  function automatic int lock_reference_dump(chandle lock, int channel, dump_t d, int flags,
+                                             output int pli, output longint words[4]);
+    return nen_model_lock_dpi::nen_model_lock_dump(
+        lock,
+        channel,
+        int'(d.generation),
+        longint'(d.index),
+        int'(d.code_epoch),
+        flags,
+        int'(d.acc[TapPrompt].i),
+        int'(d.acc[TapPrompt].q),
+        int'(d.acc[TapNoise].i),
+        int'(d.acc[TapNoise].q),
+        pli,
+        words[0],
+        words[1],
+        words[2],
+        words[3]
+    );
+  endfunction
+
   // ==========================================================================
   // RECORDS
   // ==========================================================================

@@ -136,26 +136,7 @@
 
     function automatic outcome_t reference_dump(dump_t d);
       outcome_t o;
-      int flags = 32'({
-        d.flags.band_gen, 3'b0, d.flags.blanked, d.flags.overrun, d.flags.overflow, d.flags.gap, d.flags.valid
-      });
-      int word = nen_model_lock_dump(
-          lock_ref,
-          int'(d.channel),
-          int'(d.generation),
-          longint'(d.index),
-          int'(d.code_epoch),
-          flags,
-          int'(d.acc[TapPrompt].i),
-          int'(d.acc[TapPrompt].q),
-          int'(d.acc[TapNoise].i),
-          int'(d.acc[TapNoise].q),
-          o.pli,
-          o.words[0],
-          o.words[1],
-          o.words[2],
-          o.words[3]
-      );
+      int word = lock_reference_dump(lock_ref, int'(d.channel), d, lock_flags(d), o.pli, o.words);
       o.restart = word[0];
       o.window_end = word[1];
       o.estimate = word[2];
@@ -525,23 +506,7 @@
               void'(nen_model_chan_update(
                   model[k], int'(u.generation), int'(u.carr_correction), longint'(signed'(u.code_correction))
               ));
-              word = nen_model_lock_dump(
-                  lock,
-                  k,
-                  int'(d.generation),
-                  longint'(d.index),
-                  int'(d.code_epoch),
-                  1,
-                  int'(d.acc[TapPrompt].i),
-                  int'(d.acc[TapPrompt].q),
-                  int'(d.acc[TapNoise].i),
-                  int'(d.acc[TapNoise].q),
-                  o.pli,
-                  o.words[0],
-                  o.words[1],
-                  o.words[2],
-                  o.words[3]
-              );
+              word = lock_reference_dump(lock, k, d, 1, o.pli, o.words);
               if (word[0]) begin
                 window_first[k] = longint'(d.index);
               end else begin

@@ -174,7 +174,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24.
 - Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
-- `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once. Among the scenario includes one 14-line run repeats: the call of the lock reference for one dump in `top_lock` and `top_fe`, which each keep their own outcome type.
+- `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `make test` took 33 minutes on five processors shared with layouts (`.ci/run` 43 minutes), past the ten-minute aim for `make test`. It has not been timed on an idle eight-processor machine or on two processors on the submitted sources.
 - The layouts of `nen_smem` (first attempt) and `nen_epoch` (third) route with no DRC violation but miss hold at BC by 4.0 and 6.5 ps (`make pnr BLOCK=nen_smem`, `make pnr BLOCK=nen_epoch`): a register on the rising edge drives a macro's write-data pin directly, the fakeram asks for 50 ps of hold at both corners from its one Liberty view, and the flow's hold repair acted only at WC, where the same pins have 23 to 31 ps. The intended fix, the code RAM's falling-edge input stage in the macro branch of the RAM wrappers, has not been made. The first attempts of `nen_regs_chan` and `nen_epoch` stopped on hold in clock tree synthesis while the port budgets counted from the ideal clock, and the second of `nen_epoch` in global routing before its pins went on four layers (synthesis chapter).
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
