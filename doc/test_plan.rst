@@ -279,7 +279,8 @@ The verification means that the requirements name are checked as follows.
        that the model's capture produced, so the capture itself is checked only bit-exact against the C model.
    * - NumPy floating-point tracking model
      - ``loop_jitter``, with ``dv/model/loop_float.py`` against every update of the loop engine and a float loop
-       closed on the same noise. Vector dumps, commits and stale generations are not compared with it.
+       closed on the same noise. Commits and stale generations are not compared with it. Vector dumps cannot be, because
+       the engine gives no update for them and reports no discriminator.
    * - IF generator at set C/N0, Doppler, dynamics, interference and clock offset
      - ``dv_model_selftest`` checks C/N0, Doppler, Doppler rate and jerk, clock offset and interference.
    * - Proof of the lane scheduler at two lanes and three contexts
@@ -345,9 +346,9 @@ Unit tests
        float model taken from the fixed-point state before the dump. The tolerance is carried from the chapter's
        quantization: normalization to 16 bits, CORDIC truncation and residual, rounding of the angles, one 2^-64 floor
        per gain term and the floors of the corrections, which comes to about one LSB of the carrier correction. The
-       float model also closes the loop on a Python copy of the correlator model with the same noise (replayed first
-       with the engine's updates, which must give every logged dump exactly), and its pooled jitter must lie within
-       1 dB of the expressions and within the linearized quantization bound of the engine's.
+       float model also closes the loop on the same C correlator model, loaded as a shared object, with the same noise
+       (replayed first with the engine's updates, which must give every logged dump exactly), and its pooled jitter
+       must lie within 1 dB of the expressions and within the linearized quantization bound of the engine's.
    * - ``dv_loop_closure``
      - The generator, front-end, lane and loop models chained without the RTL, with the default taps and loop
        coefficients of the top-level benches (15 Hz third-order PLL, 1 Hz DLL, 1 ms). Two C/A channels at 45 dB-Hz,
