@@ -505,7 +505,7 @@ signals in one band with the noise tap at a null used the bench's chain task com
      - Result
      - Limit
    * - ``top_lock``: dump records, windows, register and record checks against the reference
-     - 25 dumps, 10 windows, 388 checks, all equal
+     - 25 dump records, 434 checks, all equal
      -
    * - ``top_lock``: loss of lock after the removal 50 samples before the end of the first window
      - 50 dB-Hz channel locked, then loss at the end of the next window, 96,060 samples (two dumps) after the
