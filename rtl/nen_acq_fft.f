@@ -1,4 +1,5 @@
 // top: nen_acq_fft
+rtl/nen_pkg.sv
 rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv

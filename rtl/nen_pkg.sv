@@ -50,9 +50,8 @@ package nen_pkg;
       lane_dump_depth: 4
   };
 
-  // Two lanes of two contexts for reduced layouts and the gate-level run of the top. The
-  // acquisition unit keeps its own transform and snapshot sizes, so only its job check follows
-  // the smaller snapshot limit here.
+  // One lane of two contexts per band, a 1,024-point acquisition search and a 4,096-point
+  // snapshot, for reduced layouts and the gate-level run of the top.
   localparam nen_cfg_t NEN_CFG_SMALL = '{
       bands: 2,
       lanes_per_band: 1,

@@ -10,7 +10,8 @@ module nen_acq
     parameter type ring_rsp_t = nen_pkg::ring_rd_rsp_t,
     parameter type code_req_t = nen_pkg::code_ram_req_t,
     parameter type code_rsp_t = nen_pkg::code_ram_rsp_t,
-    localparam int unsigned Bands = CFG.bands
+    localparam int unsigned Bands = CFG.bands,
+    localparam int unsigned SnapAddrWidth = acq_snap_addr_width(CFG)
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -93,15 +94,15 @@ module nen_acq
   // ==========================================================================
   // CAPTURE
   // ==========================================================================
-  logic                                           capture_start;
-  logic                                           capture_waiting;
-  logic                                           capturing;
-  logic                                           capture_done;
-  acq_capture_result_t                            capture_result;
-  logic                                           invalidate;
-  logic                                           snap_we;
-  logic                [$clog2(AcqSnapWords)-1:0] snap_addr;
-  logic                [    AcqSnapWordWidth-1:0] snap_wdata;
+  logic                                       capture_start;
+  logic                                       capture_waiting;
+  logic                                       capturing;
+  logic                                       capture_done;
+  acq_capture_result_t                        capture_result;
+  logic                                       invalidate;
+  logic                                       snap_we;
+  logic                [   SnapAddrWidth-1:0] snap_addr;
+  logic                [AcqSnapWordWidth-1:0] snap_wdata;
 
   assign capture_start = job_pop && !entry.band_reset && (entry.job.capture != CaptureReuse);
 
@@ -149,6 +150,7 @@ module nen_acq
       ((state_q == JobCapture) && capture_done && capture_result.status == AcqDone);
 
   nen_acq_search #(
+      .CFG       (CFG),
       .code_req_t(code_req_t),
       .code_rsp_t(code_rsp_t)
   ) u_search (
@@ -326,6 +328,9 @@ module nen_acq
 `ifndef SYNTHESIS
   // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
+  ConfigLegal :
+  assert property (@(posedge clk_i) acq_cfg_legal(CFG));
+
   CaptureOnlyInJob :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       capturing || capture_waiting |-> state_q == JobCapture);

@@ -6,7 +6,8 @@ module nen_acq_capture
     parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
     parameter type ring_req_t = nen_pkg::ring_rd_req_t,
     parameter type ring_rsp_t = nen_pkg::ring_rd_rsp_t,
-    localparam int unsigned Bands = CFG.bands
+    localparam int unsigned Bands = CFG.bands,
+    localparam int unsigned SnapAddrWidth = acq_snap_addr_width(CFG)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +32,7 @@ module nen_acq_capture
     input logic [Bands-1:0] band_reset_i,
     // snapshot RAM
     output logic snap_we_o,
-    output logic [$clog2(AcqSnapWords)-1:0] snap_addr_o,
+    output logic [SnapAddrWidth-1:0] snap_addr_o,
     output logic [AcqSnapWordWidth-1:0] snap_wdata_o
 );
 
@@ -257,7 +258,7 @@ module nen_acq_capture
   // SNAPSHOT WRITE
   // The word goes out in the cycle after its last point is packed.
   logic snap_we_q;
-  logic [$clog2(AcqSnapWords)-1:0] snap_addr_q;
+  logic [SnapAddrWidth-1:0] snap_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,7 +267,7 @@ module nen_acq_capture
     end else begin
       snap_we_q <= live && shifted_valid_q && (&written_q[PackWidth-1:0]);
       if (shifted_valid_q) begin
-        snap_addr_q <= written_q[PackWidth+:$clog2(AcqSnapWords)];
+        snap_addr_q <= written_q[PackWidth+:SnapAddrWidth];
       end
     end
   end

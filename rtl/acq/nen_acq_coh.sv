@@ -2,7 +2,9 @@
 module nen_acq_coh
   import nen_pkg::*;
   import nen_acq_pkg::*;
-(
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic start_i,  // counters to the first point of a job
@@ -24,17 +26,18 @@ module nen_acq_coh
 );
 
   localparam int unsigned WordPoints = 8;
-  localparam int unsigned WordAddrWidth = $clog2((1 << AcqMaxLog2) / WordPoints);
+  localparam int unsigned WordAddrWidth = $clog2(CFG.fft_max_points / WordPoints);
+  localparam int unsigned LagWidth = acq_max_log2(CFG);
   localparam int unsigned PointWidth = 2 * AcqCohWidth;
 
   // POSITION
-  logic [     AcqLagWidth-1:0] index_q;
+  logic [        LagWidth-1:0] index_q;
   logic [AcqSumCountWidth-1:0] block_q;  // within the coherent group
   logic [AcqSumCountWidth-1:0] group_q;  // within the bin
-  logic [     AcqLagWidth-1:0] last_index;
+  logic [        LagWidth-1:0] last_index;
   logic                        block_end;
 
-  assign last_index = AcqLagWidth'((32'd1 << log2_points_i) - 1);
+  assign last_index = LagWidth'((32'd1 << log2_points_i) - 1);
   assign block_end  = in_valid_i && (index_q == last_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,7 +68,7 @@ module nen_acq_coh
   logic                          last_block_q;
   logic                          first_group_q;
   logic                          last_group_q;
-  logic        [AcqLagWidth-1:0] stage_index_q;
+  logic        [   LagWidth-1:0] stage_index_q;
   logic signed [AcqCohWidth-1:0] y_re_q;
   logic signed [AcqCohWidth-1:0] y_im_q;
   logic        [ PointWidth-1:0] old;
@@ -76,11 +79,12 @@ module nen_acq_coh
   logic                          store_q;
   logic signed [AcqCohWidth-1:0] out_re_q;
   logic signed [AcqCohWidth-1:0] out_im_q;
-  logic        [AcqLagWidth-1:0] out_index_q;
+  logic        [   LagWidth-1:0] out_index_q;
   logic                          out_first_q;
   logic                          out_last_q;
 
   nen_acq_rmw #(
+      .CFG       (CFG),
       .PointWidth(PointWidth),
       .WordPoints(WordPoints)
   ) u_sums (
@@ -135,7 +139,7 @@ module nen_acq_coh
   assign out_valid_o = out_valid_q;
   assign out_re_o = out_re_q;
   assign out_im_o = out_im_q;
-  assign out_index_o = out_index_q;
+  assign out_index_o = AcqLagWidth'(out_index_q);
   assign out_first_o = out_first_q;
   assign out_last_o = out_last_q;
 

@@ -1,9 +1,12 @@
 // Streaming radix-2^2 single-path delay feedback FFT of the acquisition search, forward or inverse.
-module nen_acq_fft #(
-    parameter bit          Inverse   = 1'b0,  // 0: DIF_N forward, 1: IDIT_N inverse
-    parameter int unsigned MaxLog2   = 13,
-    parameter int unsigned MinLog2   = 10,
-    parameter int unsigned DataWidth = 24
+module nen_acq_fft
+  import nen_pkg::*;
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
+    parameter bit Inverse = 1'b0,  // 0: DIF_N forward, 1: IDIT_N inverse
+    parameter int unsigned MinLog2 = 10,
+    parameter int unsigned DataWidth = 24,
+    localparam int unsigned MaxLog2 = $clog2(CFG.fft_max_points)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -340,7 +343,8 @@ module nen_acq_fft #(
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */
   ParametersLegal :
-  assert property (@(posedge clk_i) MinLog2 >= 2 && MinLog2 <= MaxLog2 && MaxLog2 <= 13);
+  assert property (@(posedge clk_i)
+      MinLog2 >= 2 && MinLog2 <= MaxLog2 && MaxLog2 <= 13 && CFG.fft_max_points == 2 ** MaxLog2);
 
   ControlKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({advance_i, running_q}));

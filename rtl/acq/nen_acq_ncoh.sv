@@ -2,7 +2,9 @@
 module nen_acq_ncoh
   import nen_pkg::*;
   import nen_acq_pkg::*;
-(
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic        [ AcqLog2Width-1:0] log2_points_i,
@@ -20,7 +22,8 @@ module nen_acq_ncoh
 );
 
   localparam int unsigned WordPoints = 4;
-  localparam int unsigned WordAddrWidth = $clog2((1 << AcqMaxLog2) / WordPoints);
+  localparam int unsigned WordAddrWidth = $clog2(CFG.fft_max_points / WordPoints);
+  localparam int unsigned LagWidth = acq_max_log2(CFG);
   localparam int unsigned Half = AcqCohWidth / 2;  // magnitude split for the squares
   localparam int unsigned MagWidth = AcqCohWidth;
   localparam int unsigned PartWidth = 2 * Half;
@@ -110,6 +113,7 @@ module nen_acq_ncoh
       (AcqPowerWidth + 1)'(power_next_q) + (AcqPowerWidth + 1)'(old);
 
   nen_acq_rmw #(
+      .CFG       (CFG),
       .PointWidth(AcqPowerWidth),
       .WordPoints(WordPoints)
   ) u_sums (
@@ -117,10 +121,10 @@ module nen_acq_ncoh
       .rst_ni        (rst_ni),
       .last_word_i   (WordAddrWidth'(((32'd1 << log2_points_i) - 1) >> $clog2(WordPoints))),
       .arrive_i      (valid_q[3]),
-      .arrive_index_i(tag_q[3].index),
+      .arrive_index_i(LagWidth'(tag_q[3].index)),
       .old_o         (old),
       .store_i       (valid_q[5] && !tag_q[5].last),
-      .store_index_i (tag_q[5].index),
+      .store_index_i (LagWidth'(tag_q[5].index)),
       .store_data_i  (total_q)
   );
 

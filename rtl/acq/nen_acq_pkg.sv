@@ -19,7 +19,7 @@ package nen_acq_pkg;
   localparam int unsigned AcqPhaseWidth = 32;  // 2^-32 cycle or chip
 
   localparam int unsigned AcqMinLog2 = 10;
-  localparam int unsigned AcqMaxLog2 = 13;
+  localparam int unsigned AcqMaxLog2 = 13;  // largest size the job and record fields carry
   localparam int unsigned AcqMaxBins = 64;
   localparam int unsigned AcqMaxSums = 32;
   localparam int unsigned AcqListEntries = 6;  // top-ranked lags kept per bin
@@ -39,8 +39,37 @@ package nen_acq_pkg;
   localparam int unsigned AcqCaptureSumWidth = 24;  // integrate-and-dump rails
 
   localparam int unsigned AcqSnapWordPoints = 32;  // snapshot points per RAM word
-  localparam int unsigned AcqSnapWords = 1024;
   localparam int unsigned AcqSnapWordWidth = AcqSnapWordPoints * 8;
+
+  // ==========================================================================
+  // SIZES FROM THE CONFIGURATION
+  // ==========================================================================
+  // The transforms, the code spectrum and both sums hold CFG.fft_max_points points, and the
+  // snapshot holds CFG.snapshot_samples. Fields seen at the ports keep the widths above.
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned acq_max_log2(nen_cfg_t cfg);
+    return $clog2(cfg.fft_max_points);
+  endfunction
+
+  function automatic int unsigned acq_snap_words(nen_cfg_t cfg);
+    return cfg.snapshot_samples / AcqSnapWordPoints;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned acq_snap_addr_width(nen_cfg_t cfg);
+    return (acq_snap_words(cfg) > 1) ? $clog2(acq_snap_words(cfg)) : 1;
+  endfunction
+
+  // a legal configuration: a power of two from 2^AcqMinLog2 to 2^AcqMaxLog2 points, and a snapshot
+  // of whole RAM words that holds at least one block of the largest size
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit acq_cfg_legal(nen_cfg_t cfg);
+    return (cfg.fft_max_points == 2 ** acq_max_log2(cfg)) && (acq_max_log2(cfg) >= AcqMinLog2) &&
+        (acq_max_log2(cfg) <= AcqMaxLog2) && (cfg.snapshot_samples % AcqSnapWordPoints == 0) &&
+        (cfg.snapshot_samples >= cfg.fft_max_points);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // JOBS

@@ -34,6 +34,7 @@ module nen_acq_regs
   localparam int unsigned LevelWidth = $clog2(Depth + 1);
   localparam int unsigned AddrWidth = 16;
   localparam int unsigned MaxPoints = CFG.snapshot_samples;
+  localparam int unsigned MaxLog2 = acq_max_log2(CFG);
 
   typedef logic [AddrWidth-1:0] addr_t;
 
@@ -125,7 +126,7 @@ module nen_acq_regs
     if (32'(stage_q.band) >= Bands) legal = 1'b0;
     if (stage_q.capture == 2'd3) legal = 1'b0;
     if (stage_q.resample_step < 32'h0001_0000) legal = 1'b0;
-    if (stage_q.log2_points < 4'(AcqMinLog2) || stage_q.log2_points > 4'(AcqMaxLog2)) legal = 1'b0;
+    if (stage_q.log2_points < 4'(AcqMinLog2) || stage_q.log2_points > 4'(MaxLog2)) legal = 1'b0;
     if (stage_q.coherent == '0 || stage_q.coherent > 6'(AcqMaxSums)) legal = 1'b0;
     if (stage_q.noncoherent == '0 || stage_q.noncoherent > 6'(AcqMaxSums)) legal = 1'b0;
     if (stage_q.code.length == '0 || stage_q.start_chip >= stage_q.code.length) legal = 1'b0;

@@ -1,10 +1,13 @@
 // Read-modify-write of a point stream in a single-port RAM of wide words, one point per cycle.
 module nen_acq_rmw
+  import nen_pkg::*;
   import nen_acq_pkg::*;
 #(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
     parameter int unsigned PointWidth = 40,
     parameter int unsigned WordPoints = 8,  // points per RAM word
-    localparam int unsigned Words = (1 << AcqMaxLog2) / WordPoints,
+    localparam int unsigned Words = CFG.fft_max_points / WordPoints,
+    localparam int unsigned LagWidth = acq_max_log2(CFG),
     localparam int unsigned WordAddrWidth = $clog2(Words),
     localparam int unsigned SelWidth = $clog2(WordPoints)
 ) (
@@ -13,11 +16,11 @@ module nen_acq_rmw
     input  logic [WordAddrWidth-1:0] last_word_i,     // N / WordPoints - 1
     // point arriving for its stored value
     input  logic                     arrive_i,
-    input  logic [  AcqLagWidth-1:0] arrive_index_i,
+    input  logic [     LagWidth-1:0] arrive_index_i,
     output logic [   PointWidth-1:0] old_o,           // stored value, the cycle after the arrival
     // new value of a point, in the arrival order
     input  logic                     store_i,
-    input  logic [  AcqLagWidth-1:0] store_index_i,
+    input  logic [     LagWidth-1:0] store_index_i,
     input  logic [   PointWidth-1:0] store_data_i
 );
 

@@ -3,30 +3,32 @@ module nen_acq_search
   import nen_pkg::*;
   import nen_acq_pkg::*;
 #(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
     parameter type code_req_t = nen_pkg::code_ram_req_t,
-    parameter type code_rsp_t = nen_pkg::code_ram_rsp_t
+    parameter type code_rsp_t = nen_pkg::code_ram_rsp_t,
+    localparam int unsigned SnapAddrWidth = acq_snap_addr_width(CFG)
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      start_i,
-    input  acq_job_t                                  job_i,
-    input  logic           [  AcqPointCountWidth-1:0] points_i,          // T
-    output logic                                      done_o,            // strobe, every bin is in
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    start_i,
+    input  acq_job_t                                job_i,
+    input  logic           [AcqPointCountWidth-1:0] points_i,          // T
+    output logic                                    done_o,            // strobe, every bin is in
     // capture writes to the snapshot
-    input  logic                                      snap_we_i,
-    input  logic           [$clog2(AcqSnapWords)-1:0] snap_addr_i,
-    input  logic           [    AcqSnapWordWidth-1:0] snap_wdata_i,
+    input  logic                                    snap_we_i,
+    input  logic           [     SnapAddrWidth-1:0] snap_addr_i,
+    input  logic           [  AcqSnapWordWidth-1:0] snap_wdata_i,
     // code RAM port
-    output logic                                      code_req_valid_o,
-    input  logic                                      code_req_ready_i,
-    output code_req_t                                 code_req_o,
-    input  code_rsp_t                                 code_rsp_i,
+    output logic                                    code_req_valid_o,
+    input  logic                                    code_req_ready_i,
+    output code_req_t                               code_req_o,
+    input  code_rsp_t                               code_rsp_i,
     // results
-    output acq_bin_peak_t                             best_o,
-    output logic           [         AcqBinWidth-1:0] best_bin_o,
-    output logic           [       AcqNoiseWidth-1:0] noise_o,
-    input  logic           [         AcqBinWidth-1:0] read_bin_i,
-    output acq_bin_entry_t                            read_entry_o
+    output acq_bin_peak_t                           best_o,
+    output logic           [       AcqBinWidth-1:0] best_bin_o,
+    output logic           [     AcqNoiseWidth-1:0] noise_o,
+    input  logic           [       AcqBinWidth-1:0] read_bin_i,
+    output acq_bin_entry_t                          read_entry_o
 );
 
   typedef enum logic [2:0] {
@@ -78,7 +80,9 @@ module nen_acq_search
       .ram_rsp_i      (code_rsp_i)
   );
 
-  nen_acq_wipe u_wipe (
+  nen_acq_wipe #(
+      .CFG(CFG)
+  ) u_wipe (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .snap_we_i      (snap_we_i),
@@ -145,8 +149,8 @@ module nen_acq_search
   end
 
   nen_acq_fft #(
+      .CFG      (CFG),
       .Inverse  (1'b0),
-      .MaxLog2  (AcqMaxLog2),
       .MinLog2  (AcqMinLog2),
       .DataWidth(AcqFftWidth)
   ) u_forward (
@@ -164,7 +168,9 @@ module nen_acq_search
       .idle_o       (forward_idle)
   );
 
-  nen_acq_spec u_spec (
+  nen_acq_spec #(
+      .CFG(CFG)
+  ) u_spec (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
@@ -185,8 +191,8 @@ module nen_acq_search
   assign inverse_advance = product_valid || (flush_inverse_q && !inverse_idle);
 
   nen_acq_fft #(
+      .CFG      (CFG),
       .Inverse  (1'b1),
-      .MaxLog2  (AcqMaxLog2),
       .MinLog2  (AcqMinLog2),
       .DataWidth(AcqFftWidth)
   ) u_inverse (
@@ -218,7 +224,9 @@ module nen_acq_search
   logic        [  AcqLagWidth-1:0] power_index;
   logic                            peak_done;
 
-  nen_acq_coh u_coherent (
+  nen_acq_coh #(
+      .CFG(CFG)
+  ) u_coherent (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
@@ -237,7 +245,9 @@ module nen_acq_search
       .out_last_o   (coherent_last)
   );
 
-  nen_acq_ncoh u_noncoherent (
+  nen_acq_ncoh #(
+      .CFG(CFG)
+  ) u_noncoherent (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .log2_points_i(job_q.log2_points),

@@ -2,7 +2,9 @@
 module nen_acq_spec
   import nen_pkg::*;
   import nen_acq_pkg::*;
-(
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           start_i,        // position to 0, code spectrum follows
@@ -22,8 +24,9 @@ module nen_acq_spec
 );
 
   localparam int unsigned WordPoints = 8;
-  localparam int unsigned Words = (1 << AcqMaxLog2) / WordPoints;
+  localparam int unsigned Words = CFG.fft_max_points / WordPoints;
   localparam int unsigned WordAddrWidth = $clog2(Words);
+  localparam int unsigned LagWidth = acq_max_log2(CFG);
   localparam int unsigned SelWidth = $clog2(WordPoints);
   localparam int unsigned PieceWidth = 12;  // low part of a data rail
   localparam int unsigned PartWidth = PieceWidth + 1 + AcqSpecWidth;
@@ -40,15 +43,15 @@ module nen_acq_spec
   typedef spec_t [WordPoints-1:0] word_t;
 
   // POSITION
-  logic [  AcqLagWidth-1:0] position_q;
-  logic [  AcqLagWidth-1:0] last_position;
+  logic [     LagWidth-1:0] position_q;
+  logic [     LagWidth-1:0] last_position;
   logic [WordAddrWidth-1:0] word;
   logic [WordAddrWidth-1:0] last_word;
   logic [     SelWidth-1:0] sel;
 
-  assign last_position = AcqLagWidth'((32'd1 << log2_points_i) - 1);
-  assign last_word = last_position[AcqLagWidth-1:SelWidth];
-  assign word = position_q[AcqLagWidth-1:SelWidth];
+  assign last_position = LagWidth'((32'd1 << log2_points_i) - 1);
+  assign last_word = last_position[SelWidth+:WordAddrWidth];
+  assign word = position_q[SelWidth+:WordAddrWidth];
   assign sel = position_q[SelWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,7 +68,7 @@ module nen_acq_spec
   // CODE SPECTRUM
   // ==========================================================================
   logic                          code_valid_q;
-  logic        [AcqLagWidth-1:0] code_position_q;
+  logic        [   LagWidth-1:0] code_position_q;
   logic signed [AcqFftWidth-1:0] code_re_q;
   logic signed [AcqFftWidth-1:0] code_im_q;
   word_t                         pack_q;
@@ -131,7 +134,7 @@ module nen_acq_spec
       .rst_ni (rst_ni),
       .req_i  (code_write || read),
       .we_i   (code_write),
-      .addr_i (code_write ? code_position_q[AcqLagWidth-1:SelWidth] : read_addr),
+      .addr_i (code_write ? code_position_q[SelWidth+:WordAddrWidth] : read_addr),
       .wdata_i(code_word),
       .rdata_o(rdata)
   );

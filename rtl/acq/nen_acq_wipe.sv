@@ -2,26 +2,29 @@
 module nen_acq_wipe
   import nen_pkg::*;
   import nen_acq_pkg::*;
-(
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+#(
+    parameter nen_cfg_t CFG = NEN_CFG_DEFAULT,
+    localparam int unsigned SnapWords = acq_snap_words(CFG),
+    localparam int unsigned WordAddrWidth = acq_snap_addr_width(CFG)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // capture writes
-    input  logic                                   snap_we_i,
-    input  logic        [$clog2(AcqSnapWords)-1:0] snap_addr_i,
-    input  logic        [    AcqSnapWordWidth-1:0] snap_wdata_i,
+    input  logic                                 snap_we_i,
+    input  logic        [     WordAddrWidth-1:0] snap_addr_i,
+    input  logic        [  AcqSnapWordWidth-1:0] snap_wdata_i,
     // sweep
-    input  logic                                   start_i,
-    input  logic        [  AcqPointCountWidth-1:0] points_i,         // T, a multiple of 1,024
-    input  logic        [         AcqBinWidth-1:0] bins_i,
-    input  logic signed [       AcqPhaseWidth-1:0] doppler_start_i,
-    input  logic signed [       AcqPhaseWidth-1:0] doppler_step_i,
-    output logic                                   busy_o,
-    output logic                                   out_valid_o,
-    output logic signed [        AcqWipeWidth-1:0] out_re_o,
-    output logic signed [        AcqWipeWidth-1:0] out_im_o
+    input  logic                                 start_i,
+    input  logic        [AcqPointCountWidth-1:0] points_i,         // T, a multiple of 1,024
+    input  logic        [       AcqBinWidth-1:0] bins_i,
+    input  logic signed [     AcqPhaseWidth-1:0] doppler_start_i,
+    input  logic signed [     AcqPhaseWidth-1:0] doppler_step_i,
+    output logic                                 busy_o,
+    output logic                                 out_valid_o,
+    output logic signed [      AcqWipeWidth-1:0] out_re_o,
+    output logic signed [      AcqWipeWidth-1:0] out_im_o
 );
 
-  localparam int unsigned WordAddrWidth = $clog2(AcqSnapWords);
   localparam int unsigned SelWidth = $clog2(AcqSnapWordPoints);
   localparam int unsigned SampleWidth = 8;
 
@@ -112,7 +115,7 @@ module nen_acq_wipe
   assign read_addr = (state_q == WipeIdle) ? '0 : (word == last_word) ? '0 : word + 1'b1;
 
   nen_ram_sp #(
-      .WORDS(AcqSnapWords),
+      .WORDS(SnapWords),
       .WIDTH(AcqSnapWordWidth)
   ) u_snapshot (
       .clk_i  (clk_i),

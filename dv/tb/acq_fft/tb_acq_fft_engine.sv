@@ -57,8 +57,8 @@ module tb_acq_fft_engine #(
   logic idle;
 
   nen_acq_fft #(
+      .CFG      (nen_pkg::NEN_CFG_DEFAULT),
       .Inverse  (Inverse),
-      .MaxLog2  (MaxLog2),
       .MinLog2  (MinLog2),
       .DataWidth(DataWidth)
   ) dut (
