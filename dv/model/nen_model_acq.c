@@ -218,10 +218,11 @@ unsigned nen_acq_job_points(const nen_acq_job_t *job) {
   return job->coherent * job->noncoherent * (1u << job->log2_points);
 }
 
-int nen_acq_job_legal(const nen_acq_job_t *job, unsigned snapshot_points) {
+int nen_acq_job_legal(const nen_acq_job_t *job, unsigned max_points, unsigned snapshot_points) {
   if (job->band > 1 || job->capture > NEN_ACQ_REUSE) return 0;
   if (job->resample_step < (1u << 16) || job->requant_shift > 15) return 0;
   if (job->log2_points < NEN_ACQ_MIN_LOG2 || job->log2_points > NEN_ACQ_MAX_LOG2) return 0;
+  if ((1u << job->log2_points) > max_points) return 0;
   if (job->half > 1) return 0;
   if (job->coherent < 1 || job->coherent > 32 || job->noncoherent < 1 || job->noncoherent > 32) return 0;
   if (job->code.length == 0 || job->start_chip >= job->code.length) return 0;
@@ -430,7 +431,7 @@ void nen_acq_decide(const nen_acq_job_t *job, const uint64_t *table, nen_acq_res
 
 int nen_acq_search(const nen_acq_job_t *job, const uint8_t *points, const uint64_t *code_ram,
                    nen_acq_result_t *r, uint64_t *table) {
-  if (!nen_acq_job_legal(job, NEN_ACQ_SNAPSHOT_POINTS)) return -1;
+  if (!nen_acq_job_legal(job, NEN_ACQ_MAX_POINTS, NEN_ACQ_SNAPSHOT_POINTS)) return -1;
   unsigned n_points = 1u << job->log2_points;
   int log2n = (int)job->log2_points;
   size_t table_size = (size_t)job->bins * n_points;

@@ -87,8 +87,9 @@ typedef struct {
   unsigned threshold;      /* 2^-8 */
 } nen_acq_job_t;
 
-/* 1 if the job may be pushed, 0 if the push gets SLVERR */
-int nen_acq_job_legal(const nen_acq_job_t *job, unsigned snapshot_points);
+/* 1 if the job may be pushed, 0 if the push gets SLVERR. max_points and snapshot_points are the configuration's
+   fft_max_points and snapshot_samples. */
+int nen_acq_job_legal(const nen_acq_job_t *job, unsigned max_points, unsigned snapshot_points);
 
 /* Ncoh * Nnc * N */
 unsigned nen_acq_job_points(const nen_acq_job_t *job);

@@ -177,7 +177,15 @@ void nen_acq_dpi_job_field(int field, long long value) {
   }
 }
 
-int nen_acq_dpi_job_legal(void) { return nen_acq_job_legal(&job, NEN_ACQ_SNAPSHOT_POINTS); }
+/* the configuration of the unit under test, the largest one until set */
+static unsigned limit_points = NEN_ACQ_MAX_POINTS, limit_snapshot = NEN_ACQ_SNAPSHOT_POINTS;
+
+void nen_acq_dpi_limits(int max_points, int snapshot_points) {
+  limit_points = (unsigned)max_points;
+  limit_snapshot = (unsigned)snapshot_points;
+}
+
+int nen_acq_dpi_job_legal(void) { return nen_acq_job_legal(&job, limit_points, limit_snapshot); }
 
 int nen_acq_dpi_job_points(void) { return (int)nen_acq_job_points(&job); }
 

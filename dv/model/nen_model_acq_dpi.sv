@@ -27,6 +27,7 @@ package nen_model_acq_dpi;
   // JOBS
   import "DPI-C" function void nen_acq_dpi_job_clear();
   import "DPI-C" function void nen_acq_dpi_job_field(input int field, input longint value);
+  import "DPI-C" function void nen_acq_dpi_limits(input int max_points, input int snapshot_points);
   import "DPI-C" function int nen_acq_dpi_job_legal();
   import "DPI-C" function int nen_acq_dpi_job_points();
   import "DPI-C" function void nen_acq_dpi_reset();

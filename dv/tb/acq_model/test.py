@@ -518,7 +518,7 @@ def check_legal(lib, check):
              ({"bins": 65}, 0), ({"bins": 64}, 1), ({"log2_points": 13, "coherent": 4}, 1),
              ({"log2_points": 13, "coherent": 4, "noncoherent": 2}, 0)]
     for fields, expect in cases:
-        got = lib.nen_acq_job_legal(ct.byref(c_job(dict(base, **fields))), 32768)
+        got = lib.nen_acq_job_legal(ct.byref(c_job(dict(base, **fields))), 8192, 32768)
         check(got == expect, f"legality of {fields}: {got}")
 
 
