@@ -1,5 +1,5 @@
 // DUT and register host of an acquisition testbench, included in its module after nen_tb_base.svh.
-// The module sets Bands and HostSeed first, and drives the ring, code RAM and record ports, for
+// The module sets CFG, Bands and HostSeed first, and drives the ring, code RAM and record ports, for
 // example from nen_acq_models.svh.
 
   axil_req_t                 axil_req;
@@ -21,7 +21,7 @@
   record_t                   rec;
 
   nen_acq #(
-      .CFG(NEN_CFG_DEFAULT)
+      .CFG(CFG)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),

@@ -4,6 +4,7 @@
 module tb_acq_search;
   import nen_pkg::*;
 
+  localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
   localparam int unsigned Bands = 2;
   localparam int unsigned RingSamples = 1 << 17;  // samples of band 0 the script can publish
   localparam int TbHalfPeriod = 1;

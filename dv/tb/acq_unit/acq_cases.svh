@@ -652,6 +652,123 @@
   endtask
 
   // ==========================================================================
+  // REDUCED CONFIGURATION
+  // ==========================================================================
+
+  // A job the model refuses at the configuration's limits but accepts at the default ones gets SLVERR and leaves
+  // the queue as it was.
+  task automatic refused_push(string name, acq_job_t j);
+    int q;
+    bit r;
+    int p;
+    int t;
+    model_job(j);
+    check(nen_acq_dpi_job_legal() == 0, $sformatf("model: %s accepted at %0d points", name, CFG.fft_max_points));
+    nen_acq_dpi_limits(int'(NEN_CFG_DEFAULT.fft_max_points), int'(NEN_CFG_DEFAULT.snapshot_samples));
+    check(nen_acq_dpi_job_legal() == 1, $sformatf("model: %s refused at the default limits", name));
+    nen_acq_dpi_limits(int'(CFG.fft_max_points), int'(CFG.snapshot_samples));
+    stage_job(j);
+    reg_write(RegPush, 32'h1, RespSlverr);
+    read_status(q, r, p, t);
+    check(q == 0 && !r, $sformatf("%s: STATUS queued %0d running %0d after the refused push", name, q, r));
+  endtask
+
+  task automatic case_small_refusals();
+    acq_job_t j;
+    $display("case: jobs above the transform size or the snapshot of the configuration");
+    refused_push("a 2,048-point job", ca_job(40, 3, 11));
+    refused_push("a 4,096-point job", ca_job(41, 3, 12));
+    refused_push("an 8,192-point job", ca_job(42, 3, 13));
+    j = ca_job(43, 3, 10);
+    j.coherent = 4;
+    j.noncoherent = 2;
+    refused_push("8,192 snapshot points", j);
+    reg_check(RegJobsDone, 32'h0);
+  endtask
+
+  // Capture jobs on both bands up to the whole snapshot, then reuse jobs, one of them longer than the snapshot left.
+  task automatic case_small_sizes();
+    acq_job_t j;
+    $display("case: 1,024-point jobs, coherent and non-coherent mixes, both bands, reuse");
+    start_band(0, SourceGenerator,
+               "--seed 21 --ca prn=3,cn0=50,dopp=1250,code=100.5 --ca prn=14,cn0=47,dopp=-3000,code=700.25", 4,
+               600);
+    start_band(1, SourceGenerator, "--seed 22 --if 250000 --ca prn=14,cn0=48,dopp=-2600,code=33.5", 2, 600);
+    wait_published(0, 5);
+    wait_published(1, 3);
+
+    j = ca_job(1, 3, 10);
+    j.coherent = 2;
+    j.noncoherent = 2;
+    j = with_doppler(j, 0.0, 500.0, 5);
+    push_job(j);
+
+    j = ca_job(2, 14, 10);
+    j.band = 1;
+    j.noncoherent = 3;
+    j.mix_step = mix_step(250000.0);
+    j = with_doppler(j, -3500.0, 300.0, 4);
+    push_job(j);
+
+    j = ca_job(3, 14, 10);
+    j.band = 1;
+    j.capture = 2;
+    j.half = 1;
+    j.coherent = 3;
+    j.start_chip = 700;
+    j = with_doppler(j, -2000.0, -250.0, 7);
+    push_job(j);
+
+    j = ca_job(4, 3, 10);
+    j.capture = 2;
+    j.coherent = 2;
+    j.noncoherent = 2;
+    push_job(j, StatusNoSnapshot);
+    finish_jobs();
+    publishing[0] = 1'b0;
+    publishing[1] = 1'b0;
+    reg_write(RegIrqStatus, 32'h3);
+  endtask
+
+  // Points of exactly (7, 7) times the replica at one chip per point: the whole snapshot summed coherently, then
+  // non-coherently.
+  task automatic case_small_full_scale();
+    acq_job_t j;
+    longint   base_block;
+    $display("case: full-scale 1,024-point jobs, all coherent and all non-coherent");
+    j = ca_job(30, 9, 10);
+    j.capture = 0;
+    j.code_step = 32'hFFFF_FFFF;
+    j.resample_step = 32'h8000_0000;
+    j.requant_shift = 3;
+    j.coherent = 4;
+    j.noncoherent = 1;
+    j = with_doppler(j, 0.0, 2000.0, 2);
+    model_job(j);
+    void'(nen_acq_dpi_replica_value(0));
+    for (int p = 0; p < 1024; p++) pattern_value[p] = nen_acq_dpi_replica_value(p) > 0 ? 8'h77 : 8'h99;
+    base_block = 300;
+    pattern_base[0] = (base_block + 1) * 512;
+    pattern_points[0] = 1024;
+    start_band(0, SourcePattern, "", base_block, 600);
+    wait_published(0, base_block);
+    j.block = base_block + 1;
+    push_job(j);
+
+    j.tag = 31;
+    j.capture = 2;
+    j.coherent = 1;
+    j.noncoherent = 4;
+    push_job(j);
+    finish_jobs();
+    check(finished[$-1].best_phase == 0 && finished[$-1].best_bin == 0,
+          $sformatf("model: all-coherent peak at lag %0d bin %0d", finished[$-1].best_phase,
+                    finished[$-1].best_bin));
+    check(finished[$].best_phase == 0 && finished[$].best_bin == 0, "model: non-coherent full-scale peak");
+    check(finished[$-1].best > 2 * finished[$].best, "model: the coherent peak is not above the non-coherent one");
+  endtask
+
+  // ==========================================================================
   // SEEDED TRIALS
   // ==========================================================================
 

@@ -1,4 +1,6 @@
-module tb_acq_unit;
+module tb_acq_unit #(
+    parameter bit Small = 1'b0  // the unit at NEN_CFG_SMALL
+);
 
   timeunit 1ps;
   timeprecision 1fs;
@@ -7,7 +9,7 @@ module tb_acq_unit;
   import nen_model_acq_dpi::*;
   import nen_gen_dpi::*;
 
-  localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
+  localparam nen_cfg_t CFG = Small ? NEN_CFG_SMALL : NEN_CFG_DEFAULT;
   localparam int unsigned Bands = CFG.bands;
   localparam logic [31:0] Base = 32'h0002_0000;
   localparam longint TargetCycles = 2_000_000;
@@ -551,6 +553,7 @@ module tb_acq_unit;
       first_block[b] = 0;
     end
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    nen_acq_dpi_limits(int'(CFG.fft_max_points), int'(CFG.snapshot_samples));
     nen_acq_dpi_ring_clear();
     nen_acq_dpi_reset();
     tb_reset(0, 5, 100);
@@ -558,6 +561,11 @@ module tb_acq_unit;
 
     if ($value$plusargs("trials=%d", trials)) begin
       run_trials(trials);
+    end else if (Small) begin
+      case_small_refusals();
+      case_small_sizes();
+      case_small_full_scale();
+      case_second_peak();
     end else begin
       string only = "";
       void'($value$plusargs("case=%s", only));

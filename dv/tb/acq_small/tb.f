@@ -1,0 +1,2 @@
+-f dv/tb/acq_unit/tb.f
+-GSmall=1
