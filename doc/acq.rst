@@ -13,7 +13,7 @@ arithmetic right shift (floor), and ``round16384(v)`` is the nearest integer to 
 
 .. code-block:: text
 
-   ring --> capture (mix, resample, requantize) --> snapshot RAM 32K x 4+4 bits
+   ring --> capture (mix, resample, requantize) --> snapshot RAM, 4+4 bits a point
                                                           |
    code RAM --> nen_code --> replica --+                  v
                                        |          carrier wipe (bin b)
@@ -63,6 +63,50 @@ The unit is split into sub-units, each with its own file.
    * - ``nen_acq_search``
      - sequencing of the code transform, the data stream and the pipeline flushes
 
+Sizes
+-----
+
+The unit takes its sizes from the configuration struct. Both transforms, the code spectrum RAM and the two sum RAMs
+are built for ``CFG.fft_max_points`` points, and the snapshot RAM holds ``CFG.snapshot_samples`` points. Every
+sub-unit that holds one of them takes ``CFG`` from ``nen_acq``. The fields of jobs, registers and records keep the
+widths of the largest sizes (a 4-bit ``log2_points``, 13-bit lags, 38-bit sums) at every configuration, so the
+software view does not change. ``fft_max_points`` must be a power of two from 1,024 to 8,192, and
+``snapshot_samples`` a multiple of 32 of at least ``fft_max_points``. The assertion ``ConfigLegal`` in ``nen_acq``
+checks both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - ``NEN_CFG_DEFAULT``
+     - ``NEN_CFG_SMALL``
+   * - largest transform, ``fft_max_points``
+     - 8,192
+     - 1,024
+   * - snapshot, ``snapshot_samples``
+     - 32,768
+     - 4,096
+   * - stages per transform, delay of the largest
+     - 13, 4,096
+     - 10, 512
+   * - transform latency (section FFT)
+     - N + 43
+     - N + 30
+   * - snapshot RAM
+     - 1,024 x 256
+     - 128 x 256
+   * - code spectrum RAM
+     - 1,024 x 256
+     - 128 x 256
+   * - coherent sum RAM
+     - 1,024 x 320
+     - 128 x 320
+   * - non-coherent sum RAM
+     - 2,048 x 152
+     - 256 x 152
+
+The rest of this chapter gives the figures of ``NEN_CFG_DEFAULT`` where a figure depends on the configuration.
+
 Jobs
 ----
 
@@ -107,7 +151,7 @@ run one at a time in push order. A push into a full queue, or of an illegal job,
    * - ``log2_points``
      - 4
      - FFT size N = 2^log2_points
-     - 10 to 13
+     - 10 to log2 ``CFG.fft_max_points``
    * - ``half``
      - 1
      - zero-padded half-block mode
@@ -149,8 +193,10 @@ run one at a time in push order. A push into a full queue, or of an illegal job,
      - detection ratio, 2^-8
      - any
 
-A job is also illegal if T = Ncoh * Nnc * N exceeds ``CFG.snapshot_samples`` (32,768). The secondary code and the
-subcarrier fields of ``code`` have no register and are zero, and the replica ignores them anyway.
+A job is also illegal if T = Ncoh * Nnc * N exceeds ``CFG.snapshot_samples``. The limits are 8,192 points and a
+snapshot of 32,768 points at ``NEN_CFG_DEFAULT``, and 1,024 and 4,096 at ``NEN_CFG_SMALL``, where a 2,048-point job
+gets SLVERR like any other illegal job. The secondary code and the subcarrier fields of ``code`` have no register
+and are zero, and the replica ignores them anyway.
 
 Register map
 ------------
@@ -251,9 +297,9 @@ FFT
 ---
 
 Both transforms are radix-2^2 single-path delay feedback pipelines (``nen_acq_fft``) that take and deliver one point
-per advance, for N = 2^10 to 2^13 chosen per job. The rails are 24-bit signed inside, no value of a legal job exceeds
-2^22, and no saturation is defined. Additions and subtractions are exact, and the only rounding is at the twiddle
-multiplications:
+per advance, for N = 2^10 up to ``CFG.fft_max_points`` chosen per job. The rails are 24-bit signed inside, no value
+of a legal job exceeds 2^22, and no saturation is defined. Additions and subtractions are exact, and the only
+rounding is at the twiddle multiplications:
 
 .. code-block:: text
 
@@ -290,19 +336,23 @@ Inverse IDIT_N takes bit-reversed order (input position p carries Z[bitrev(p)]) 
        A_k1,k2 = IDIT_N/4(Z[k1 + 2 k2 + 4 k3]),  B_k1,k2[n3] = R(A_k1,k2[n3] W_N^(-n3 (k1 + 2 k2)))
        y[n3 + m N/4] = sum over (k1, k2) of B_k1,k2[n3] (+j)^(((k1 + 2 k2) m) mod 4),   m = 0 to 3
 
-The forward pipeline has the stage delays 4096, 2048, ..., 1. The first stage (delay 4096) is the radix-2 step with
-a twiddle multiplier after it, followed by six radix-2^2 pairs (delays 2048/1024 down to 2/1) with a multiplier
-after every pair but the last. A stage whose delay is not below N is bypassed, so N = 4096 starts at the first pair.
-For N = 2048 the radix-2 step is made by the second stage of the first pair (delay 1024, its -j rotation off) with
-that pair's multiplier, and N = 1024 starts at the pair 512/256. The inverse pipeline is the mirror image, with
-delays 1, 2, ..., 4096, a multiplier before every pair but the first and before the final radix-2 stage. One
-structure serves every size, and the twiddle table (``nen_acq_fft_rom.sv``) is generated by
-``dv/gen/acq_twiddle.py``.
+With M = log2 ``CFG.fft_max_points``, the forward pipeline has M stages with the delays 2^(M-1) down to 1. An odd M
+starts with a lone radix-2 step and an even M with a pair. At 8,192 points the delays are 4096, 2048, ..., 1. The
+first stage (delay 4096) is the radix-2 step with a twiddle multiplier after it, followed by six radix-2^2 pairs
+(delays 2048/1024 down to 2/1) with a multiplier after every pair but the last. A stage whose delay is not below N
+is bypassed, so N = 4096 starts at the first pair. For N = 2048 the radix-2 step is made by the second stage of the
+first pair (delay 1024, its -j rotation off) with that pair's multiplier, and N = 1024 starts at the pair 512/256.
+The inverse pipeline is the mirror image, with delays 1, 2, ..., 4096, a multiplier before every pair but the first
+and before the final radix-2 stage. At 1,024 points (``NEN_CFG_SMALL``) the forward pipeline is the five pairs from
+512/256 down to 2/1, with a multiplier after every pair but the last. One structure serves every size. The twiddle
+table (``nen_acq_fft_rom.sv``) is generated by ``dv/gen/acq_twiddle.py`` and is the same at every configuration. An
+engine built for fewer points addresses only every (8192 / ``fft_max_points``)-th entry.
 
 A multiplier takes 5 advances and every stage adds one output register to its delay, so a point leaves either
-transform N + 43 advances after it is stepped in, for every N. The pipeline moves only on ``advance_i``, a producer
-that has no more blocks steps flush points until ``idle_o``, and data may enter again only once the pipeline is
-idle.
+transform N + 43 advances after it is stepped in, for every N. A bypassed stage keeps its output register, so the
+latency depends on M alone, and it is N + 43, 37, 36 and 30 for M = 13, 12, 11 and 10. The pipeline moves only on
+``advance_i``, a producer that has no more blocks steps flush points until ``idle_o``, and data may enter again only
+once the pipeline is idle.
 
 Code spectrum and product
 -------------------------
@@ -564,15 +614,16 @@ Ports
      - 1, 1, ``record_t``
      - acquisition ring, ``nen_dma`` record port 2
 
-The parameters are ``CFG`` (``bands``, ``acq_queue_depth`` and ``snapshot_samples`` are used) and the types
-``axil_req_t``, ``axil_rsp_t``, ``ring_req_t``, ``ring_rsp_t``, ``code_req_t`` and ``code_rsp_t``, which default to
-the ``nen_pkg`` types. A record is held with its valid until it is taken.
+The parameters are ``CFG`` (``bands``, ``acq_queue_depth``, ``fft_max_points`` and ``snapshot_samples`` are used)
+and the types ``axil_req_t``, ``axil_rsp_t``, ``ring_req_t``, ``ring_rsp_t``, ``code_req_t`` and ``code_rsp_t``,
+which default to the ``nen_pkg`` types. A record is held with its valid until it is taken.
 
 RAMs
 ----
 
 Every RAM sits behind ``nen_ram_sp``, which maps arrays above 4,096 bits to the ASAP7 macros. The shapes are chosen
-so that the macros are used without waste.
+so that the macros are used without waste at ``NEN_CFG_DEFAULT``, whose figures the table gives. At other sizes the
+words per RAM scale with the configuration (section Sizes), and the points per word stay.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +698,7 @@ Verification
 
 The unit tests below run in Verilator from random initial state with assertions on. Expected values come from an
 integer reference written from this chapter in Python (``dv/tb/acq_search/acq_ref.py``), not from the RTL.
+``acq_small`` and ``acq_trials`` take theirs from the C model (``dv/model/nen_model_acq.c``).
 
 .. list-table::
    :header-rows: 1
@@ -676,6 +728,15 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
    * - ``acq_trials``
      - The first 10 trials of ``make acq-trials`` (below).
      - passes, 10 of 10 agree
+   * - ``acq_small``
+     - The ``acq_unit`` bench with its parameter ``Small`` set, so ``nen_acq`` is built at ``NEN_CFG_SMALL``. A
+       2,048-, a 4,096- and an 8,192-point job and a job of 8,192 snapshot points get SLVERR with the queue
+       unchanged, each refused by the C model at the reduced limits and accepted at the default ones. Then
+       1,024-point capture jobs on both bands up to the whole 4,096-point snapshot, a reuse in half mode with start
+       chip 700, a reuse longer than the last snapshot (NoSnapshot), full-scale jobs summed all coherently and all
+       non-coherently, and the ten second-peak jobs of ``acq_unit``. Every record is compared bit for bit with the C
+       model.
+     - passes, 190 checks, 32 records of 16 jobs
 
 Decision agreement
 ------------------
@@ -702,5 +763,6 @@ The four disagreements (trials 161, 239, 435 and 496) all lie where the float ra
 (3.459 to 3.593 against 3.5). In each the fixed-point ratio differs from the float one by 3 to 6%, three times
 below and once above.
 
-The synthesis chapter holds the figures of ``make synth SYNTH_BLOCKS=nen_acq``. That run was made on the RTL from
-before the replica was scaled ahead of the forward transform, and was not repeated.
+The synthesis chapter holds the figures of ``make synth SYNTH_BLOCKS=nen_acq``, at full size and with
+``CFG=NEN_CFG_SMALL`` (299,852 cells against 378,363). The full-size run was made on the RTL from before the replica
+was scaled ahead of the forward transform, and was not repeated.

@@ -28,10 +28,12 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
 ``CFG`` names a configuration in ``nen_pkg`` that replaces the top module's ``CFG`` parameter. The flow hands it to
 the slang frontend as a top-level parameter override (the flow's ``VERILOG_TOP_PARAMS``), so a reduced build runs the
 same sources and build file as the full one, with no wrapper. ``NEN_CFG_SMALL`` has two bands of one lane each, two
-contexts per lane (four channels), and a 4,096-sample snapshot limit. Every other field is the default. The
-acquisition unit takes its transform sizes and its snapshot RAM from its own package (8,192 points and 32,768
-samples) and reads neither ``fft_max_points`` nor the snapshot size, so at ``NEN_CFG_SMALL`` only its job check
-refuses snapshots above 4,096 samples, and the unit is full size.
+contexts per lane (four channels), acquisition transforms of up to 1,024 points and a 4,096-sample snapshot. Every
+other field is the default. The acquisition unit builds its transforms, code spectrum, sums and snapshot RAM from
+``fft_max_points`` and ``snapshot_samples`` (acquisition chapter, section Sizes), so it shrinks with the rest. The
+sub-units that hold one of these sizes (``nen_acq_fft``, ``nen_acq_wipe``, ``nen_acq_spec``, ``nen_acq_coh``,
+``nen_acq_ncoh``) take ``CFG`` as well, so ``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`` builds the
+1,024-point engine from its own build file.
 
 Targets
 -------
@@ -291,33 +293,43 @@ clock-to-output delay of the register in front of it with ideal clocks. The flow
 after clock tree synthesis. Each unit row was measured on the sources as they stood at its run. The lane has changed
 since its row was measured, and the full-design figures include the newer lane.
 
-.. list-table:: Acquisition (``make synth SYNTH_BLOCKS=nen_acq``)
+.. list-table:: Acquisition (``make synth SYNTH_BLOCKS=nen_acq``, the second column with ``CFG=NEN_CFG_SMALL``)
    :header-rows: 1
 
    * - figure
-     - value
+     - full size
+     - ``NEN_CFG_SMALL``
    * - cells
      - 378,363, of which 45,944 flops
+     - 299,852, of which 41,637 flops
    * - macros
      - 96 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
        6 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
+     - 32 (2 ``fakeram7_256x256``, 8 ``fakeram_256x64``, 6 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``,
+       10 ``fakeregfile_32x46``)
    * - area
      - 132,150 um2
+     - 55,805 um2
    * - ``clk_i`` setup, WC
      - 599.5
+     - 471.0
    * - ``clk_i`` hold, BC
      - -1.9 (fakeram data input of an FFT delay line, as above)
+     - -1.9 (fakeram data input of the coherent sum RAM, as above)
    * - run time
      - 73 min
+     - 22 min at ``NUM_CORES=1``
 
 Most of the cells are the two FFT engines (about 110,000 generic cells each in a Yosys estimate), whose six
 twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table. The worst setup
 path runs from ``published_block_i`` to the ring request address, a path from input to output through the capture
 start logic, which the top level drives from the band's registered ``published_block_o``.
 
-These figures were measured before the replica was scaled ahead of the forward transform (see the acquisition
-chapter). That change removed the code-spectrum shifter and added a 16-bit register and a negation in the replica
-path, and the unit has not been synthesized again since.
+The full-size figures were measured before the replica was scaled ahead of the forward transform (see the
+acquisition chapter). That change removed the code-spectrum shifter and added a 16-bit register and a negation in the
+replica path, and the unit has not been synthesized again at full size since. The ``NEN_CFG_SMALL`` column was
+measured on the sources in which the unit takes its sizes from ``CFG``. Its worst setup path is the same input to
+output path through the capture start logic.
 
 Cells of one lane
 -----------------
@@ -400,8 +412,8 @@ Layout of the units
 Every unit is laid out with the one flow configuration and constraint file, each as ``make pnr BLOCK=<unit>``. The
 runs go as a queue, smallest first, one at a time on two cores, because detailed routing needs about 10 GB per
 30,000 cells and shares the machine with simulation builds. A lane (about 104,000 cells) is too large for one
-layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cells) goes as its sub-units, because
-the reduced configuration does not reach its transforms and RAMs (see below).
+layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cells, and about 300,000 at
+``NEN_CFG_SMALL``) goes as its sub-units (see below).
 
 .. list-table:: How each block is laid out
    :header-rows: 1
@@ -457,21 +469,27 @@ the reduced configuration does not reach its transforms and RAMs (see below).
      - 55,270 at full size
    * - ``nen_acq``
      - as its sub-units, listed in the acquisition table below
-     - 378,363 at full size (not yet synthesized at ``NEN_CFG_SMALL``)
+     - 378,363 at full size, 299,852 at ``NEN_CFG_SMALL``
 
 The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
 sub-unit and are not laid out on their own. The ``nen_code_ram`` and ``nen_fe`` counts are the synthesis steps of their layout runs. The code RAM
 took its write flag and data from the host port alone (4,177 cells before, in the unit builds above) and then gained
 its falling-edge input stage.
 
-The reduced configuration does not shrink the acquisition unit. Both transforms, the snapshot RAM, the code spectrum
-and the two sums are sized by the constants of ``nen_acq_pkg`` (8,192 points and a snapshot of 32,768 points), and no
-module reads ``CFG.fft_max_points``. ``CFG`` reaches only the register block (band count, queue depth and the
-snapshot limit of the legality check) and the capture (band count). Of these, ``NEN_CFG_SMALL`` changes only the
-snapshot limit, from 32,768 to 4,096 points. We therefore lay the unit out as its sub-units, each from its own
-build file ``rtl/<sub-unit>.f`` and with its own ports. ``nen_acq_regs`` and ``nen_acq_capture`` take ``CFG`` and go
-at ``NEN_CFG_SMALL``. The others have no ``CFG`` parameter and go at their defaults, which are the parameters that
-``nen_acq`` gives them. Setup slack is in ps, at the slow corner with ideal clocks.
+The acquisition unit takes its transform size and its snapshot from ``CFG`` (acquisition chapter, section Sizes), so
+at ``NEN_CFG_SMALL`` both transforms have 10 stages instead of 13 and the snapshot, code spectrum and sum RAMs an
+eighth of their words. The whole unit then synthesizes to 299,852 cells against 378,363 at full size (table above),
+and its macros fall from 96 to 32. What remains is mostly logic that does not scale with the transform size: the
+twiddle multipliers (four in each 1,024-point engine against six at 8,192 points, each with four 24 x 16 products
+split into 12 x 16 halves), the peak search with its 64-entry bin table, and the short delay lines and pipeline
+registers held in flops. The unit
+is therefore still laid out as its sub-units, each from its own build file ``rtl/<sub-unit>.f`` and with its own
+ports.
+
+``nen_acq_regs``, ``nen_acq_capture``, ``nen_acq_fft``, ``nen_acq_wipe``, ``nen_acq_spec``, ``nen_acq_coh`` and
+``nen_acq_ncoh`` take ``CFG``, and the others have none. The rows below marked defaults were measured at full size,
+before the FFT engine, the wipe, the spectrum store and the two sums took ``CFG``, and none of them has been
+synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow corner with ideal clocks.
 
 .. list-table:: Acquisition sub-units
    :header-rows: 1
@@ -554,9 +572,9 @@ at ``NEN_CFG_SMALL``. The others have no ``CFG`` parameter and go at their defau
      - 1,486.4
      - ``make synth SYNTH_BLOCKS=nen_acq_record``
 
-Two sub-units are past the 40,000 cells of one layout. The FFT engine is built for 8,192 points whatever the
-configuration, and its stages and twiddle multipliers take parameters that the one flow configuration does not set,
-so it can be neither reduced nor split without a change to the RTL or to the flow configuration. The peak search is
+Two sub-units are past the 40,000 cells of one layout at full size. The FFT engine takes ``CFG``, so
+``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`` builds the 1,024-point engine from ``rtl/nen_acq_fft.f``.
+That run has not been made, so whether the reduced engine fits one layout is open. The peak search is
 just past the limit, and 6,592 of its 7,581 flops are the bin table (64 entries of 103 bits). The FFT engine took
 17 minutes to synthesize on one core, every other sub-unit less than three.
 
@@ -861,7 +879,9 @@ that configuration the 50ms scenario runs four C/A channels (two per band) in th
      - ``make gate-reset``
 
 The reduced netlist still needs a large machine, because most of its cells are the acquisition unit, which the
-reduced configuration does not shrink. Verilator had reached 9.4 GB on the ``gate-track`` build while
+reduced configuration did not shrink when that netlist was made. The unit now follows ``CFG``, and at
+``NEN_CFG_SMALL`` it is about 300,000 cells instead of 378,000 (section Results), still most of the
+reduced top. Verilator had reached 9.4 GB on the ``gate-track`` build while
 still elaborating, before it stopped on the bench's RTL references that the gate build now avoids, and the machine's
 available memory had fallen to 1.4 GB. A second try held 9.6 GB for 96 minutes without finishing and was stopped
 to leave memory for two layouts. A first synthesis, beside the ``gate-rtl`` build and the other jobs, was stopped after 17 minutes when
@@ -876,7 +896,8 @@ Runs not made:
 
 * ``make pnr`` of ``nen_loop``, ``nen_dma``, ``nen_lane_sched``, ``nen_corr``, ``nen_chctx`` and ``nen_lock`` at
   ``NEN_CFG_SMALL``, the acquisition sub-units, and ``nen_time`` with the current port budgets.
-* ``make synth`` of ``nen_acq`` at ``NEN_CFG_SMALL``.
+* ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders), and of
+  the reduced top since the acquisition unit took its sizes from ``CFG``.
 * ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
   Verilator build does not fit the machine (see above), so the netlist has not run the 50ms scenario and has not
   been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage
