@@ -413,6 +413,11 @@ Unit tests
        8,192-point job (P5, R8), a windowed L5-length memory code in half mode (R13), two captures queued on one
        block (R10), band reset during a waiting and a running capture (P3), a full job queue, gap and blanked flags,
        reset in mid-job with an access in the first cycle after it, and the target case's search cycles (R7).
+   * - ``acq_small``
+     - The ``acq_unit`` bench with the unit built at ``NEN_CFG_SMALL`` (1,024-point transforms, 4,096-sample
+       snapshot): 1,024-point jobs on both bands, half-mode reuse, a reuse past the last snapshot, full-scale and
+       second-peak jobs, every record bit-exact against the C model, and jobs of 2,048 to 8,192 points or past the
+       snapshot refused with SLVERR, which the model must refuse at the reduced limits and accept at the default ones.
    * - ``acq_trials``
      - The first 10 of the 500 seeded trials of ``make acq-trials`` on the ``acq_unit`` bench, each bit-exact against
        the model, decisions against the NumPy float search.
