@@ -638,6 +638,30 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 56.4 and 22.1
      - 0, 0
      - 61 min, 12.8 GB
+   * - ``nen_time``
+     - 14,316
+     - 18,464
+     - 5,825 um2, 45%
+     - 913.4 and 1,359.2
+     - 51.0 and 19.4
+     - 0, 0
+     - 28 min, 6.0 GB
+   * - ``nen_lane_sched``
+     - 35,120
+     - 38,277
+     - 13,696 um2, 42%
+     - 367.2 and 1,464.8
+     - 41.3 and 27.5
+     - 0, 0
+     - 55 min, 12.9 GB
+   * - ``nen_corr``
+     - 37,720
+     - 42,356
+     - 13,088 um2, 43%
+     - 580.0 and 1,198.8
+     - 63.0 and 37.3
+     - 0, 0
+     - 67 min, 12.8 GB
    * - ``nen_code_ram``, third attempt
      - 3,487 (16 macros)
      - 6,290
@@ -667,6 +691,12 @@ The worst routed paths:
 * ``nen_fe``: setup from the notch's stage register through the shared multiplier into its product register
   (``g_notch[0].u_notch.product_q``), hold in the sequencer's fill delay shift register. On the sample clock
   the worst hold path is the first stage of the read-pointer synchronizer.
+* ``nen_time``: setup from the epoch advance input into the epoch number register (``epoch_number_q``), hold in
+  the sample-count alignment from ``low_d1_q`` into ``aligned_q``.
+* ``nen_lane_sched``: setup from the published-block valid register through the pass selection into the dispatch
+  register (``dispatch_o``), hold from the published-block input into its register.
+* ``nen_corr``: setup from the tracker's block register through the dump assembly into the final output word
+  (``final_o``), hold from the pass input into the tracker's epoch number register.
 * ``nen_code_ram``: setup from the falling-edge write-data stage (``ram_wdata_q``) into a macro's write-data pin,
   in half a period, and hold from the access stage's port number into the read port register.
 
@@ -676,10 +706,9 @@ detailed routing once, and the flow was then taken on from the global route it h
 notch went in. Its earlier layout (34,393 cells after the flow, +380.5 ps setup at WC, worst path the sequencer's
 sample index increment) no longer applies.
 
-``nen_time`` was routed only with the earlier port budgets, counted from ``clk_i`` at its port (21,511 cells after the
-flow, 5,825 um2 at 49%, setup +958.3 and +1,322.8 ps, hold +43.8 and +20.0 ps, no unrouted net and no DRC violation,
-210 minutes at ``NUM_CORES=2``). Its worst setup path runs from the configuration input ``cfg_i[144]`` through a
-chain of fourteen OR gates into the pulse countdown register ``pulse_left_q``.
+``nen_time`` was first routed with the earlier port budgets, counted from ``clk_i`` at its port (21,511 cells after
+the flow, setup +958.3 ps at WC, worst path from the configuration input through fourteen OR gates into the pulse
+countdown register). With the current budgets the flow needs fewer cells, and the row above replaces that layout.
 
 .. list-table:: Layout attempts that missed (``make pnr BLOCK=<unit>``)
    :header-rows: 1
