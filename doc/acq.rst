@@ -71,8 +71,8 @@ are built for ``CFG.fft_max_points`` points, and the snapshot RAM holds ``CFG.sn
 sub-unit that holds one of them takes ``CFG`` from ``nen_acq``. The fields of jobs, registers and records keep the
 widths of the largest sizes (a 4-bit ``log2_points``, 13-bit lags, 38-bit sums) at every configuration, so the
 software view does not change. ``fft_max_points`` must be a power of two from 1,024 to 8,192, and
-``snapshot_samples`` a multiple of 32 of at least ``fft_max_points``. The assertion ``ConfigLegal`` in ``nen_acq``
-checks both.
+``snapshot_samples`` a multiple of 32 from ``fft_max_points`` to 32,768, because a snapshot point is 15 bits wide. The
+assertion ``ConfigLegal`` in ``nen_acq`` checks both.
 
 .. list-table::
    :header-rows: 1

@@ -67,7 +67,7 @@ package nen_acq_pkg;
   function automatic bit acq_cfg_legal(nen_cfg_t cfg);
     return (cfg.fft_max_points == 2 ** acq_max_log2(cfg)) && (acq_max_log2(cfg) >= AcqMinLog2) &&
         (acq_max_log2(cfg) <= AcqMaxLog2) && (cfg.snapshot_samples % AcqSnapWordPoints == 0) &&
-        (cfg.snapshot_samples >= cfg.fft_max_points);
+        (cfg.snapshot_samples >= cfg.fft_max_points) && (cfg.snapshot_samples <= 2 ** AcqSnapWidth);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
