@@ -418,6 +418,9 @@ Unit tests
        snapshot): 1,024-point jobs on both bands, half-mode reuse, a reuse past the last snapshot, full-scale and
        second-peak jobs, every record bit-exact against the C model, and jobs of 2,048 to 8,192 points or past the
        snapshot refused with SLVERR, which the model must refuse at the reduced limits and accept at the default ones.
+   * - ``acq_cfg``
+     - The acquisition configuration check against the width of the point counts: the two configurations and three
+       others, legal or not, and the largest job each legal one accepts carried without truncation.
    * - ``acq_trials``
      - The first 10 of the 500 seeded trials of ``make acq-trials`` on the ``acq_unit`` bench, each bit-exact against
        the model, decisions against the NumPy float search.
