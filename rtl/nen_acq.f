@@ -4,6 +4,7 @@ rtl/acq/nen_acq_pkg.sv
 rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv
+rtl/common/nen_clk_inv.sv
 rtl/regs/nen_regs_axil.sv
 rtl/code/nen_code_words.sv
 rtl/code/nen_code.sv

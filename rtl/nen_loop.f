@@ -3,6 +3,7 @@ rtl/nen_pkg.sv
 rtl/common/nen_ram_pkg.sv
 rtl/common/nen_ram_sp.sv
 rtl/common/nen_ram_1r1w.sv
+rtl/common/nen_clk_inv.sv
 rtl/loop/nen_loop_pkg.sv
 rtl/loop/nen_loop_norm.sv
 rtl/loop/nen_loop_cordic.sv

@@ -138,8 +138,18 @@ module nen_ram_checker #(
     end
   endtask
 
-  // Every word is written once in order, then traffic is random. Stimulus changes on the falling
-  // edge.
+  // Stimulus changes late in the first half of the cycle, as a register's output would settle.
+  // That is after every reset release of the bench (at most 1,200 ps after a rising edge) and
+  // before the falling edge, on which the macro wrappers load their input stage.
+  localparam int unsigned StimulusDelay = 1250;
+  event stimulus;
+
+  always @(posedge clk) begin
+    #(StimulusDelay);
+    ->stimulus;
+  end
+
+  // Every word is written once in order, then traffic is random.
   initial begin
     int unsigned filled = 0;
     done = 1'b0;
@@ -148,16 +158,16 @@ module nen_ram_checker #(
     after_reset = 1'b0;
     resets = 0;
     while (filled < WORDS || operations < Accesses || !finish) begin
-      @(negedge clk);
+      @(stimulus);
       if (SINGLE_PORT) single_port_access(filled);
       else two_port_access(filled);
     end
-    @(negedge clk);
+    @(stimulus);
     request = 1'b0;
     we = 1'b0;
     re = 1'b0;
-    @(negedge clk);
-    @(negedge clk);
+    @(stimulus);
+    @(stimulus);
 
     if (reads < OPERATIONS / 3 || (!SINGLE_PORT && collisions < OPERATIONS / 40) ||
         first_accesses != resets || resets == 0) begin

@@ -37,12 +37,6 @@ module nen_code_ram
   logic [       WordWidth-1:0] access_wdata_q;
   logic [       PortWidth-1:0] access_port_q;
 
-  logic                        clk_fall;
-  logic                        ram_req_q;
-  logic                        ram_write_q;
-  logic [CodeRamAddrWidth-1:0] ram_addr_q;
-  logic [       WordWidth-1:0] ram_wdata_q;
-
   logic [       WordWidth-1:0] ram_rdata;
   logic                        read_q;
   logic [       PortWidth-1:0] read_port_q;
@@ -101,41 +95,16 @@ module nen_code_ram
     end
   end
 
-  // RAM INPUTS
-  // The access stage is copied to the RAM inputs on the falling edge, because the macros' own clock
-  // tree arrives up to 200 ps after the registers' and their inputs need 50 ps of hold. The macro
-  // pins then have half a period of hold margin, and the RAM still takes the access on the next
-  // rising edge. The request and write flags are reset, so they run on the inverted clock.
-  nen_clk_inv u_clk_fall (
-      .clk_i (clk_i),
-      .clk_no(clk_fall)
-  );
-
-  always_ff @(posedge clk_fall or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ram_req_q   <= 1'b0;
-      ram_write_q <= 1'b0;
-    end else begin
-      ram_req_q   <= access_q;
-      ram_write_q <= access_write_q;
-    end
-  end
-
-  always_ff @(negedge clk_i) begin
-    ram_addr_q  <= access_addr_q;
-    ram_wdata_q <= access_wdata_q;
-  end
-
   nen_ram_sp #(
       .WORDS(CFG.code_ram_words),
       .WIDTH(WordWidth)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (ram_req_q),
-      .we_i   (ram_write_q),
-      .addr_i (ram_addr_q),
-      .wdata_i(ram_wdata_q),
+      .req_i  (access_q),
+      .we_i   (access_write_q),
+      .addr_i (access_addr_q),
+      .wdata_i(access_wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -181,18 +150,6 @@ module nen_code_ram
 
   OneResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_q));
-
-  // The falling-edge stage adds no cycle, so at each rising edge the RAM sees the access stage.
-  RamFollowsAccess :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ram_req_q == access_q && ram_write_q == access_write_q);
-
-  RamAddressFollowsAccess :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access_q |-> ram_addr_q == access_addr_q);
-
-  RamDataFollowsAccess :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      access_write_q |-> ram_wdata_q == access_wdata_q);
 
   for (genvar i = 0; i < Ports; i++) begin : g_port
     int unsigned waited_q;

@@ -51,24 +51,58 @@ module nen_ram_1r1w
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned WideAddrWidth = TileAddrWidth + RowWidth;
 
-    logic [WideAddrWidth-1:0] wide_waddr;
-    logic [WideAddrWidth-1:0] wide_raddr;
-    logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row;
-    logic [RowWidth-1:0] read_row_q;
-    logic [Columns*TileBits-1:0] wdata_padded;
-    logic [Columns*TileBits-1:0] rdata_rows[Rows];
+    logic                         clk_fall;
+    logic                         ram_write_q;
+    logic                         ram_read_q;
+    logic  [       AddrWidth-1:0] ram_waddr_q;
+    logic  [       AddrWidth-1:0] ram_raddr_q;
+    data_t                        ram_wdata_q;
 
-    assign wide_waddr = WideAddrWidth'(waddr_i);
-    assign wide_raddr = WideAddrWidth'(raddr_i);
+    logic  [   WideAddrWidth-1:0] wide_waddr;
+    logic  [   WideAddrWidth-1:0] wide_raddr;
+    logic  [        RowWidth-1:0] write_row;
+    logic  [        RowWidth-1:0] read_row;
+    logic  [        RowWidth-1:0] read_row_q;
+    logic  [Columns*TileBits-1:0] wdata_padded;
+    logic  [Columns*TileBits-1:0] rdata_rows   [Rows];
+
+    // INPUT STAGE
+    // The inputs are copied to the macros on the falling edge, because the macros' own clock tree
+    // arrives later than the registers' and their pins need 50 ps of hold at both corners. The
+    // macro pins then have half a period of hold margin, and the macros still take the access on
+    // the next rising edge. The enables are reset, so they run on the inverted clock.
+    nen_clk_inv u_clk_fall (
+        .clk_i (clk_i),
+        .clk_no(clk_fall)
+    );
+
+    always_ff @(posedge clk_fall or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ram_write_q <= 1'b0;
+        ram_read_q  <= 1'b0;
+      end else begin
+        ram_write_q <= we_i;
+        ram_read_q  <= re_i;
+      end
+    end
+
+    always_ff @(negedge clk_i) begin
+      ram_waddr_q <= waddr_i;
+      ram_raddr_q <= raddr_i;
+      ram_wdata_q <= wdata_i;
+    end
+
+    assign wide_waddr = WideAddrWidth'(ram_waddr_q);
+    assign wide_raddr = WideAddrWidth'(ram_raddr_q);
     assign write_row = wide_waddr[WideAddrWidth-1-:RowWidth];
     assign read_row = wide_raddr[WideAddrWidth-1-:RowWidth];
-    assign wdata_padded = (Columns * TileBits)'(wdata_i);
+    assign wdata_padded = (Columns * TileBits)'(ram_wdata_q);
 
+    // READ ROW
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_row_q <= '0;
-      end else if (re_i) begin
+      end else if (ram_read_q) begin
         read_row_q <= read_row;
       end
     end
@@ -76,8 +110,8 @@ module nen_ram_1r1w
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic write_enable;
       logic read_enable;
-      assign write_enable = we_i && (write_row == RowWidth'(r));
-      assign read_enable  = re_i && (read_row == RowWidth'(r));
+      assign write_enable = ram_write_q && (write_row == RowWidth'(r));
+      assign read_enable  = ram_read_q && (read_row == RowWidth'(r));
 
       for (genvar c = 0; c < Columns; c++) begin : g_column
         logic [TileBits-1:0] tile_rdata;
@@ -144,6 +178,21 @@ module nen_ram_1r1w
 
   ControlKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({we_i, re_i}));
+
+  // The input stage adds no cycle, so at each rising edge the macros see the wrapper's inputs.
+  // Inputs that change after the falling edge would be missed.
+  if (UseMacros) begin : g_stage_check
+    StageFollowsEnables :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_macro.ram_write_q == we_i && g_macro.ram_read_q == re_i);
+
+    StageFollowsWrite :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        we_i |-> g_macro.ram_waddr_q == waddr_i && g_macro.ram_wdata_q == wdata_i);
+
+    StageFollowsRead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> g_macro.ram_raddr_q == raddr_i);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

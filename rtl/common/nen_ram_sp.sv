@@ -49,29 +49,62 @@ module nen_ram_sp
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned WideAddrWidth = TileAddrWidth + RowWidth;
 
-    logic [WideAddrWidth-1:0] wide_addr;
-    logic [TileAddrWidth-1:0] tile_addr;
-    logic [RowWidth-1:0] row;
-    logic [RowWidth-1:0] read_row_q;
-    logic [Columns*TileBits-1:0] wdata_padded;
-    logic [Columns*TileBits-1:0] rdata_rows[Rows];
+    logic                         clk_fall;
+    logic                         ram_req_q;
+    logic                         ram_write_q;
+    logic  [       AddrWidth-1:0] ram_addr_q;
+    data_t                        ram_wdata_q;
 
-    assign wide_addr = WideAddrWidth'(addr_i);
+    logic  [   WideAddrWidth-1:0] wide_addr;
+    logic  [   TileAddrWidth-1:0] tile_addr;
+    logic  [        RowWidth-1:0] row;
+    logic  [        RowWidth-1:0] read_row_q;
+    logic  [Columns*TileBits-1:0] wdata_padded;
+    logic  [Columns*TileBits-1:0] rdata_rows   [Rows];
+
+    // INPUT STAGE
+    // The inputs are copied to the macros on the falling edge, because the macros' own clock tree
+    // arrives later than the registers' and their pins need 50 ps of hold at both corners. The
+    // macro pins then have half a period of hold margin, and the macros still take the access on
+    // the next rising edge. The request and write flags are reset, so they run on the inverted
+    // clock.
+    nen_clk_inv u_clk_fall (
+        .clk_i (clk_i),
+        .clk_no(clk_fall)
+    );
+
+    always_ff @(posedge clk_fall or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ram_req_q   <= 1'b0;
+        ram_write_q <= 1'b0;
+      end else begin
+        ram_req_q   <= req_i;
+        ram_write_q <= we_i;
+      end
+    end
+
+    always_ff @(negedge clk_i) begin
+      ram_addr_q  <= addr_i;
+      ram_wdata_q <= wdata_i;
+    end
+
+    assign wide_addr = WideAddrWidth'(ram_addr_q);
     assign tile_addr = wide_addr[TileAddrWidth-1:0];
     assign row = wide_addr[WideAddrWidth-1-:RowWidth];
-    assign wdata_padded = (Columns * TileBits)'(wdata_i);
+    assign wdata_padded = (Columns * TileBits)'(ram_wdata_q);
 
+    // READ ROW
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_row_q <= '0;
-      end else if (req_i && !we_i) begin
+      end else if (ram_req_q && !ram_write_q) begin
         read_row_q <= row;
       end
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       logic enable;
-      assign enable = req_i && (row == RowWidth'(r));
+      assign enable = ram_req_q && (row == RowWidth'(r));
 
       for (genvar c = 0; c < Columns; c++) begin : g_column
         logic [TileBits-1:0] tile_rdata;
@@ -82,7 +115,7 @@ module nen_ram_sp
             fakeram7_256x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
-                .we_in  (we_i),
+                .we_in  (ram_write_q),
                 .addr_in(tile_addr),
                 .wd_in  (wdata_padded[c*TileBits+:TileBits]),
                 .rd_out (tile_rdata)
@@ -92,7 +125,7 @@ module nen_ram_sp
             fakeram7_64x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
-                .we_in  (we_i),
+                .we_in  (ram_write_q),
                 .addr_in(tile_addr),
                 .wd_in  (wdata_padded[c*TileBits+:TileBits]),
                 .rd_out (tile_rdata)
@@ -102,7 +135,7 @@ module nen_ram_sp
             fakeram7_2048x39 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
-                .we_in  (we_i),
+                .we_in  (ram_write_q),
                 .addr_in(tile_addr),
                 .wd_in  (wdata_padded[c*TileBits+:TileBits]),
                 .rd_out (tile_rdata)
@@ -112,7 +145,7 @@ module nen_ram_sp
             fakeram_256x128 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
-                .we_in  (we_i),
+                .we_in  (ram_write_q),
                 .addr_in(tile_addr),
                 .wd_in  (wdata_padded[c*TileBits+:TileBits]),
                 .rd_out (tile_rdata)
@@ -122,7 +155,7 @@ module nen_ram_sp
             fakeram_256x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
-                .we_in  (we_i),
+                .we_in  (ram_write_q),
                 .addr_in(tile_addr),
                 .wd_in  (wdata_padded[c*TileBits+:TileBits]),
                 .rd_out (tile_rdata)
@@ -133,7 +166,7 @@ module nen_ram_sp
             fakeram_512x8 u_macro (
                 .clk    (clk_i),
                 .ce_in  (enable),
-                .we_in  (we_i),
+                .we_in  (ram_write_q),
                 .addr_in(tile_addr),
                 .wd_in  (wdata_padded[c*TileBits+:TileBits]),
                 .rd_out (tile_rdata)
@@ -159,6 +192,21 @@ module nen_ram_sp
 
   WriteEnableKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown(we_i));
+
+  // The input stage adds no cycle, so at each rising edge the macros see the wrapper's inputs.
+  // Inputs that change after the falling edge would be missed.
+  if (UseMacros) begin : g_stage_check
+    StageFollowsRequest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_macro.ram_req_q == req_i && (!req_i || g_macro.ram_write_q == we_i));
+
+    StageFollowsAddress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> g_macro.ram_addr_q == addr_i);
+
+    StageFollowsData :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_i && we_i |-> g_macro.ram_wdata_q == wdata_i);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
