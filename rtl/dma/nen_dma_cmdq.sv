@@ -117,15 +117,38 @@ module nen_dma_cmdq
   entry_t next_wdata;
   entry_t next_rdata;
 
+  // A list write reaches the RAM one cycle later from a register, because a dispatch's write
+  // enable depends on the channel events of its own cycle and the RAM wrapper loads its macro
+  // inputs on the falling edge. Every list write is followed by an idle cycle, so no list read
+  // meets it.
+  logic chan_we_q;
+  chan_index_t chan_waddr_q;
+  chan_state_t chan_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_we_q <= 1'b0;
+    end else begin
+      chan_we_q <= chan_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chan_we) begin
+      chan_waddr_q <= chan_waddr;
+      chan_wdata_q <= chan_wdata;
+    end
+  end
+
   nen_ram_1r1w #(
       .WORDS (Channels),
       .data_t(chan_state_t)
   ) u_chan_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (chan_we),
-      .waddr_i(chan_waddr),
-      .wdata_i(chan_wdata),
+      .we_i   (chan_we_q),
+      .waddr_i(chan_waddr_q),
+      .wdata_i(chan_wdata_q),
       .re_i   (chan_re),
       .raddr_i(chan_raddr),
       .rdata_o(chan_rdata)
@@ -641,6 +664,9 @@ module nen_dma_cmdq
 
   StatusRoom :
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_write |-> status_ready);
+
+  ListWriteAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chan_we_q |-> !chan_re);
 
   StatusesReserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,8 +19,15 @@ module nen_dma_fifo #(
   localparam int unsigned PtrWidth = AddrWidth + 1;
 
   logic [PtrWidth-1:0] wr_ptr_q;
+  logic [PtrWidth-1:0] written_ptr_q;
   logic [PtrWidth-1:0] rd_ptr_q;
-  logic [CountWidth-1:0] count_q;  // RAM, read in flight and output register
+  logic [CountWidth-1:0] count_q;  // input register, RAM, read in flight and output register
+  logic write_q;
+  logic [AddrWidth-1:0] write_addr_q;
+  data_t write_data_q;
+  logic bypass;
+  logic bypass_q;
+  data_t bypass_data_q;
   logic read_q;
   logic out_valid_q;
   data_t out_q;
@@ -36,15 +43,45 @@ module nen_dma_fifo #(
   // one read in flight, issued when the output register is free by the time it returns
   assign read = (wr_ptr_q != rd_ptr_q) && !read_q && (!out_valid_q || pop);
 
+  // INPUT REGISTER
+  // A push reaches the RAM one cycle later from a register, because the RAM wrapper loads its
+  // macro inputs on the falling edge and the caller's data may come through an arbiter. A read
+  // of the word still in the register takes it from there, so the output keeps its latency.
+  assign bypass = write_q && (rd_ptr_q == written_ptr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      written_ptr_q <= '0;
+      bypass_q <= 1'b0;
+    end else begin
+      write_q  <= push;
+      bypass_q <= read && bypass;
+      if (write_q) begin
+        written_ptr_q <= written_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      write_addr_q <= wr_ptr_q[AddrWidth-1:0];
+      write_data_q <= in_data_i;
+    end
+    if (read && bypass) begin
+      bypass_data_q <= write_data_q;
+    end
+  end
+
   nen_ram_1r1w #(
       .WORDS (DEPTH),
       .data_t(data_t)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (push),
-      .waddr_i(wr_ptr_q[AddrWidth-1:0]),
-      .wdata_i(in_data_i),
+      .we_i   (write_q),
+      .waddr_i(write_addr_q),
+      .wdata_i(write_data_q),
       .re_i   (read),
       .raddr_i(rd_ptr_q[AddrWidth-1:0]),
       .rdata_o(ram_rdata)
@@ -80,7 +117,7 @@ module nen_dma_fifo #(
 
   always_ff @(posedge clk_i) begin
     if (read_q) begin
-      out_q <= ram_rdata;
+      out_q <= bypass_q ? bypass_data_q : ram_rdata;
     end
   end
 
@@ -104,6 +141,10 @@ module nen_dma_fifo #(
   CountMatchesPointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(count_q) == 32'(PtrWidth'(wr_ptr_q - rd_ptr_q)) + 32'(read_q) + 32'(out_valid_q));
+
+  InputRegisterPending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      PtrWidth'(wr_ptr_q - written_ptr_q) == PtrWidth'(write_q));
 
   OutputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

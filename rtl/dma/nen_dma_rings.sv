@@ -202,6 +202,28 @@ module nen_dma_rings
 
   assign stage_waddr = {take_ring, tail_q[take_ring][SlotWidth-1:0]};
 
+  // A taken record is written one cycle later from a register, because the RAM wrapper loads its
+  // macro inputs on the falling edge and the record comes through the intake arbitration. The
+  // W stream reads a record several cycles after its take, through the burst selection.
+  logic stage_write_q;
+  logic [StageAddrWidth-1:0] stage_waddr_q;
+  record_t stage_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= 1'b0;
+    end else begin
+      stage_write_q <= take_stage;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_stage) begin
+      stage_waddr_q <= stage_waddr;
+      stage_wdata_q <= take_record;
+    end
+  end
+
   for (genvar b = 0; b < RecordBeats; b++) begin : g_bank
     nen_ram_1r1w #(
         .WORDS (StageWords),
@@ -209,9 +231,9 @@ module nen_dma_rings
     ) u_stage (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .we_i   (take_stage),
-        .waddr_i(stage_waddr),
-        .wdata_i(take_record[b]),
+        .we_i   (stage_write_q),
+        .waddr_i(stage_waddr_q),
+        .wdata_i(stage_wdata_q[b]),
         .re_i   (stage_re[b]),
         .raddr_i(stage_raddr),
         .rdata_o(stage_rdata[b])
@@ -630,6 +652,10 @@ module nen_dma_rings
       $fatal(1, "nen_dma_rings: rings and staging depth must be powers of two");
     end
   end
+
+  StageWriteAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_write_q && (stage_re != '0) |-> stage_raddr != stage_waddr_q);
 
   AwHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
