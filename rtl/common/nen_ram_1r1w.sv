@@ -63,8 +63,9 @@ module nen_ram_1r1w
     logic  [        RowWidth-1:0] write_row;
     logic  [        RowWidth-1:0] read_row;
     logic  [        RowWidth-1:0] read_row_q;
+    logic  [        RowWidth-1:0] input_read_row;
     logic  [Columns*TileBits-1:0] wdata_padded;
-    logic  [Columns*TileBits-1:0] rdata_rows   [Rows];
+    logic  [Columns*TileBits-1:0] rdata_rows     [Rows];
 
     // INPUT STAGE
     // The inputs are copied to the macros on the falling edge, because the macros' own clock tree
@@ -99,11 +100,15 @@ module nen_ram_1r1w
     assign wdata_padded = (Columns * TileBits)'(ram_wdata_q);
 
     // READ ROW
+    // Taken from the inputs on the rising edge the macros take the access, which the stage holds
+    // by then, so this path keeps a full period.
+    assign input_read_row = RowWidth'(WideAddrWidth'(raddr_i) >> TileAddrWidth);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_row_q <= '0;
-      end else if (ram_read_q) begin
-        read_row_q <= read_row;
+      end else if (re_i) begin
+        read_row_q <= input_read_row;
       end
     end
 

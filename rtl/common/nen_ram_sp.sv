@@ -59,6 +59,7 @@ module nen_ram_sp
     logic  [   TileAddrWidth-1:0] tile_addr;
     logic  [        RowWidth-1:0] row;
     logic  [        RowWidth-1:0] read_row_q;
+    logic  [        RowWidth-1:0] input_row;
     logic  [Columns*TileBits-1:0] wdata_padded;
     logic  [Columns*TileBits-1:0] rdata_rows   [Rows];
 
@@ -94,11 +95,15 @@ module nen_ram_sp
     assign wdata_padded = (Columns * TileBits)'(ram_wdata_q);
 
     // READ ROW
+    // Taken from the inputs on the rising edge the macros take the access, which the stage holds
+    // by then, so this path keeps a full period.
+    assign input_row = RowWidth'(WideAddrWidth'(addr_i) >> TileAddrWidth);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_row_q <= '0;
-      end else if (ram_req_q && !ram_write_q) begin
-        read_row_q <= row;
+      end else if (req_i && !we_i) begin
+        read_row_q <= input_row;
       end
     end
 
