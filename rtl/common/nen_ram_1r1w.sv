@@ -72,6 +72,8 @@ module nen_ram_1r1w
     // arrives later than the registers' and their pins need 50 ps of hold at both corners. The
     // macro pins then have half a period of hold margin, and the macros still take the access on
     // the next rising edge. The enables are reset, so they run on the inverted clock.
+    // A reset that ends between a falling and a rising edge keeps them clear through that rising
+    // edge, so an access presented then is lost. The reset synchronizer releases after a rising edge.
     nen_clk_inv u_clk_fall (
         .clk_i (clk_i),
         .clk_no(clk_fall)
