@@ -209,8 +209,8 @@ is the host. ``CFG.code_ram_words`` must equal 4,096.
   that ends the cycle after its grant, and is lost if the reset comes before that edge. The reset does not clear the
   RAM.
 
-An access passes the stages below. The RAM inputs are loaded on the falling edge between the access stage and the
-RAM, so they add no cycle.
+An access passes the stages below. The access stage drives the RAM wrapper. With the ASAP7 macros the wrapper
+loads its macro inputs on the falling edge between the access stage and the RAM, which adds no cycle.
 
 .. list-table::
    :header-rows: 1
@@ -222,9 +222,9 @@ RAM, so they add no cycle.
      - rising edge at the end of cycle t
      - ``access_q``, ``access_write_q``, ``access_addr_q``, ``access_port_q``, and ``access_wdata_q`` on a host
        write
-   * - RAM inputs
+   * - macro inputs, in the wrapper
      - falling edge in cycle t + 1
-     - ``ram_req_q``, ``ram_write_q``, ``ram_addr_q``, ``ram_wdata_q``
+     - the input stage of ``nen_ram_sp`` (macro branch only)
    * - RAM
      - rising edge at the end of cycle t + 1
      - the RAM takes the access, ``read_q`` and ``read_port_q``
@@ -232,10 +232,9 @@ RAM, so they add no cycle.
      - rising edge at the end of cycle t + 2
      - ``rdata_q`` and ``rsp_valid_q``, seen on ``rsp_o`` in cycle t + 3
 
-The RAM inputs change half a period away from the RAM's clock edge, which gives the macro pins their hold margin
-against the macros' own clock tree (see the synthesis chapter). ASAP7 has no falling-edge flop with an asynchronous
-reset, so ``ram_req_q`` and ``ram_write_q``, which are reset, run on the rising edge of the inverted clock from the
-``nen_clk_inv`` wrapper. Address and write data have no reset and run on the falling edge of ``clk_i``.
+The macro inputs change half a period away from the macros' clock edge, which gives the macro pins their hold margin
+against the macros' own clock tree (see the synthesis chapter). The path from the access stage into the wrapper
+has half a period.
 
 Verification
 ------------

@@ -281,13 +281,21 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - A falling-edge stage between the access registers and the macros gives every macro pin half a period of hold
        margin and adds no cycle. The reset request and write flags run on an inverted clock from ``nen_clk_inv``.
      - ``code_ram`` and ``code_fill`` (unchanged check counts, also on the macro models), the assertions
-       ``RamFollowsAccess``, ``RamAddressFollowsAccess`` and ``RamDataFollowsAccess``, ``top_smoke``, and
-       ``make pnr BLOCK=nen_code_ram`` (routed with no miss).
+       ``RamFollowsAccess``, ``RamAddressFollowsAccess`` and ``RamDataFollowsAccess`` (replaced by those of A14),
+       ``top_smoke``, and ``make pnr BLOCK=nen_code_ram`` (routed with no miss).
    * - A14
      - low
      - In the ring and the epoch gatherer a rising-edge register drives a macro's write-data pin straight. At BC the
        flop and an inverter take about 54 ps against the fakeram's 50 ps hold plus 10 ps of later macro clock, and
        the flow's hold repair acts only at WC, where the same pins have 23 to 31 ps.
-     - None yet. The code RAM's falling-edge stage in the macro branch of the RAM wrappers is the intended fix.
-     - ``make pnr BLOCK=nen_smem`` and ``make pnr BLOCK=nen_epoch``, which miss hold at BC by 4.0 and 6.5 ps (a
-       known issue).
+     - The code RAM's falling-edge stage (A13) now sits in the macro branch of ``nen_ram_sp`` and ``nen_ram_1r1w``.
+       Every macro input pin is loaded on the falling edge from the wrapper's inputs, so it has half a period of hold
+       margin, and the macros still take the access at the next rising edge. The code RAM drives its wrapper from its
+       access registers again. Three wrapper inputs of ``nen_dma`` that came from input ports through arbitration
+       now pass a register first, with no change of latency at the unit's ports.
+     - ``common_ram_asap7`` and ``acq_fft`` on the macro models, with the wrapper assertions ``StageFollowsRequest``,
+       ``StageFollowsAddress``, ``StageFollowsData``, ``StageFollowsEnables``, ``StageFollowsWrite`` and
+       ``StageFollowsRead``, the unit tests of the RAM users (unchanged check counts), and ``make synth`` of the
+       users for the half-period setup cost (the lane not yet). ``make pnr BLOCK=nen_smem`` and
+       ``make pnr BLOCK=nen_epoch`` have not been run again with the stage, so their hold misses at BC (4.0 and
+       6.5 ps) stay a known issue until then.

@@ -462,7 +462,7 @@ the reduced configuration does not reach its transforms and RAMs (see below).
 The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
 sub-unit and are not laid out on their own. The ``nen_code_ram`` and ``nen_fe`` counts are the synthesis steps of their layout runs. The code RAM
 took its write flag and data from the host port alone (4,177 cells before, in the unit builds above) and then gained
-its falling-edge input stage.
+its falling-edge input stage, which has since moved into the RAM wrappers.
 
 The reduced configuration does not shrink the acquisition unit. Both transforms, the snapshot RAM, the code spectrum
 and the two sums are sized by the constants of ``nen_acq_pkg`` (8,192 points and a snapshot of 32,768 points), and no
@@ -700,9 +700,9 @@ pin straight: at BC the flop and an inverter take 53.9 ps, while the macro's clo
 flop's and the fakeram asks for 50 ps of hold, a figure its one Liberty view gives at both corners. The flow's hold
 repair did not act on these pins. The third attempt ran with a hold repair margin of 20 ps, and the repair still
 reported no violation, because at WC the same pins have 23 ps. The margin was taken out of the flow configuration
-again, and a second attempt of ``nen_smem`` with it was stopped in detailed routing. The fix we intend is the code
-RAM's falling-edge input stage (below) in the macro branch of the RAM wrappers, which gives every macro data pin half
-a period of hold margin for no added latency. It has not been made.
+again, and a second attempt of ``nen_smem`` with it was stopped in detailed routing. The fix is the code RAM's
+falling-edge input stage (below), which now sits in the macro branch of both RAM wrappers and gives every macro input
+pin half a period of hold margin for no added latency. Neither block has been laid out again with it.
 
 .. list-table:: Code RAM before the falling-edge stage, second attempt (``make pnr BLOCK=nen_code_ram``, whole,
    stopped in clock tree synthesis)
@@ -756,28 +756,93 @@ which was not enough. With the minimum input delays counted from the clock at th
 ``set_input_delay -reference_pin`` on the placed block), every register hold violation went and the 342 macro pins
 remained. The constraint file now counts the core port budgets that way, which deals with the first cause.
 
-For the second, the RAM inputs now change on the falling edge. The access registers stay on the rising edge, with
-the arbiter in front of them on a full period, and a falling-edge stage copies them to the RAM (``ram_req_q``,
-``ram_write_q``, ``ram_addr_q`` and ``ram_wdata_q``, 78 bits). The stage is loaded half a period after the access
-registers and half a period before the macros take the access:
+For the second, the macro inputs now change on the falling edge. The stage was built first in the code RAM, between
+its access registers and its wrapper, and now sits in the macro branch of ``nen_ram_sp`` and ``nen_ram_1r1w``, so
+every macro of every unit has it. The code RAM drives its wrapper from its access registers again. The wrapper copies
+its inputs to the macros on the falling edge (``ram_req_q``, ``ram_write_q``, ``ram_addr_q`` and ``ram_wdata_q`` in
+``nen_ram_sp``, and the two enables, two addresses and the write data in ``nen_ram_1r1w``). The stage is loaded half a
+period after the registers in front of the wrapper and half a period before the macros take the access:
 
 * The paths from the stage to the macro pins have half a period (1,302 ps) of hold margin, from which the macro
-  tree's lateness of up to 200 ps and the macros' 50 ps hold time are taken. The paths from the access registers
-  into the stage have half a period as well.
-* Each of these half-period paths is a register-to-register move, except that the chip enable of a macro also passes
-  the row decode inside ``nen_ram_sp`` (the request and a four-bit compare, about two gate levels).
-* The RAM still takes an access on the rising edge one cycle after its grant, so the read data path is unchanged and
-  ``CodeRamReadLatency`` stays at three cycles without another read-data stage.
+  tree's lateness of up to 200 ps and the macros' 50 ps hold time are taken.
+* The paths from a unit's logic into the wrapper have half a period as well, so a wrapper input should come from a
+  register or a short multiplexer. The paths from the stage to the macros are register-to-register moves, except
+  that a chip enable of a tiled RAM also passes the row decode (about two gate levels).
+* The macros still take an access on the rising edge that ends the cycle of its request, so read data come in the
+  same cycle as before, and ``CodeRamReadLatency`` stays at three cycles.
 
-ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the request and write flags, which are reset, run
-on the rising edge of the clock inverted by ``nen_clk_inv``. Address and write data need no reset and sit on the
-falling edge of ``clk_i``. In a trial on the placed block of the previous RTL, with the 64 write-data registers
-swapped for falling-edge flops, the macro data pins had +1,204.3 ps of hold slack at BC. That trial loaded the
-falling-edge registers straight from the arbiter, which left +243.0 ps of setup at WC in half a period, and the
-built design avoids that path. With the stage and the current port budgets the third attempt routed with no miss
-(routed blocks table). Clock tree synthesis met hold with no buffer, and the worst setup path is now the half period
-from the write-data stage into a macro (+667.1 ps at WC). That run had a hold repair margin of 20 ps in the flow
-configuration, which found no violation and inserted no buffer.
+The behavioral arrays of simulation have no stage. Only testbenches that define ``NEN_ASAP7_MACROS`` run it
+(``common_ram_asap7`` for every macro shape of both wrappers, and ``acq_fft``), and the wrapper asserts at every
+rising edge that the stage holds the wrapper's inputs, so an input that changes after the falling edge fails the
+run. The table gives the cost of the half period on the units with macros (``make synth SYNTH_BLOCKS=<unit>`` on the
+current sources, setup slack in ps at WC with ideal clocks). The unit builds table above predates the wrapper stage.
+
+.. list-table:: Setup with the wrapper stage
+   :header-rows: 1
+
+   * - unit
+     - ``clk_i`` setup, WC
+     - worst path
+   * - ``nen_smem``
+     - 701.3
+     - ``write_q`` through the address multiplexer into the stage (``u_ram.g_macro.ram_addr_q``)
+   * - ``nen_epoch``
+     - 435.0
+     - the input ``locked_i`` through the channel multiplexer into the stage's write data
+   * - ``nen_loop``
+     - 470.2
+     - the frame phase ``phase_q`` through the access select into the stage's write data
+   * - ``nen_dma``
+     - 386.4
+     - the channel register ``chan_q`` of the command store through the list flags into the read enable of its
+       command RAM's stage
+   * - ``nen_lock``
+     - 537.2
+     - the input ``rec_ready_i`` into the write enable of the record queue's stage
+   * - ``nen_code_ram``
+     - 649.1
+     - from the stage's write flag into the write enable pins of the 16 macros, in half a period
+   * - ``nen_acq_wipe``
+     - 549.6
+     - the input ``start_i`` into the snapshot RAM's request flag
+   * - ``nen_acq_spec``
+     - 318.0
+     - the input ``log2_points_i`` through the last-word compare into the stage's address
+   * - ``nen_acq_coh``
+     - 349.8
+     - the input ``log2_points_i`` into the stage's address of the sums RAM
+   * - ``nen_acq_ncoh``
+     - 409.4
+     - the input ``log2_points_i`` into the stage's address of the sums RAM
+
+The worst hold figure of every row is between +30.8 and +35.7 ps at BC with ideal clocks, none on a macro pin. The
+three tightest acquisition paths start at the transform size input ``log2_points_i``.
+
+The first run of ``nen_dma`` missed setup by 70.9 ps at the list RAM of the command store, and its report showed the
+status FIFO's write data at +24.0 ps. A query of every endpoint of that netlist in OpenSTA found the record staging
+writes of the rings at +113.4 ps as well. All three wrapper inputs came from input ports through arbitration or
+event decoding, and each now passes a rising-edge register before its wrapper:
+
+* the list writes of the command store (``chan_we_q``), whose write enable depends on the channel events of its
+  own cycle. Every list write is followed by an idle cycle, so no list read meets the later write.
+* the input of the status FIFO (``nen_dma_fifo``), which the lane outcomes reach through their arbiter. A read of
+  the word still in the register takes it from there, so the FIFO's output latency is unchanged.
+* the record staging writes of the rings, which the dump port and the record ports reach through the intake
+  arbitration. The W stream reads a record several cycles after its take.
+
+The lane's context RAM (``nen_chctx_arb``) is driven through an eleven-way fixed priority over requests that are
+themselves decoded from the context state, with computed addresses. The lane was not synthesized with the stage, so
+its half-period path is not measured.
+
+ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the enables, which are reset, run on the rising
+edge of the clock inverted by ``nen_clk_inv``. Addresses and write data need no reset and sit on the falling edge of
+``clk_i``. In a trial on the placed code RAM of the earlier RTL, with the 64 write-data registers swapped for
+falling-edge flops, the macro data pins had +1,204.3 ps of hold slack at BC. That trial loaded the falling-edge
+registers straight from the arbiter, which left +243.0 ps of setup at WC in half a period, and the built design
+avoids that path. With the stage, then still in the code RAM, and the current port budgets the third attempt routed
+with no miss (routed blocks table). Clock tree synthesis met hold with no buffer, and the worst setup path is now the
+half period from the write-data stage into a macro (+667.1 ps at WC). That run had a hold repair margin of 20 ps in
+the flow configuration, which found no violation and inserted no buffer.
 
 The first layouts of ``nen_regs_chan`` and ``nen_epoch`` stopped in the same place for the first of the two causes.
 Both are mostly registers loaded straight from their inputs, and hold repair after clock tree synthesis reached the
