@@ -108,9 +108,11 @@ Each band's sample domain holds only the input register, a 64-bit sample counter
 asynchronous FIFO. Everything else is in the core domain. A sample clock may run up to 100 ppm fast against one eighth
 of the core clock (7.9992 core cycles per sample), and within that range no sample is dropped. A faster burst can
 overflow the FIFO. The missing indices then become overflow samples, and the front end catches up within the bound of
-the front-end chapter, section Overflow recovery. All resets are active low and asserted asynchronously. No
-port accepts a transfer while the logic behind it is in reset, so both AXI ports hold their ready and valid outputs low,
-and RF samples arriving meanwhile are dropped and counted.
+the front-end chapter, section Overflow recovery. All resets are active low and asserted asynchronously. ``rst_ni``
+must be released by a reset synchronizer of the core clock, just after a rising edge of ``clk_i``. The RAM inputs are
+loaded on the falling edge, so the release reaches their enable flags half a period later and must meet their recovery
+time there. No port accepts a transfer while the logic behind it is in reset, so both AXI ports hold their ready and
+valid outputs low, and RF samples arriving meanwhile are dropped and counted.
 
 .. list-table::
    :header-rows: 1
