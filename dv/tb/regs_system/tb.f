@@ -3,6 +3,7 @@ rtl/common/nen_sync.sv
 rtl/common/nen_arb_rr.sv
 rtl/common/nen_fifo_sync.sv
 rtl/common/nen_ram_pkg.sv
+rtl/common/nen_clk_inv.sv
 rtl/common/nen_ram_1r1w.sv
 rtl/time/nen_time.sv
 rtl/dma/nen_dma_fifo.sv
