@@ -878,8 +878,11 @@ event decoding, and each now passes a rising-edge register before its wrapper:
   arbitration. The W stream reads a record several cycles after its take.
 
 The lane's context RAM (``nen_chctx_arb``) is driven through an eleven-way fixed priority over requests that are
-themselves decoded from the context state, with computed addresses. The lane was not synthesized with the stage, so
-its half-period path is not measured.
+themselves decoded from the context state, with computed addresses. ``nen_chctx`` synthesized with the stage has
++192.8 ps of setup at WC (47,637 cells, ``make synth SYNTH_BLOCKS=nen_chctx``), on the path from the epoch input
+``epoch_valid_i`` through the request decode and the priority into the stage's write data
+(``u_arb.u_ram.g_macro.ram_wdata_q``). That is met, but with less margin than a layout usually needs, and a register in
+front of the context RAM would cost the lane a cycle on every context access.
 
 ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the enables, which are reset, run on the rising
 edge of the clock inverted by ``nen_clk_inv``. Addresses and write data need no reset and sit on the falling edge of
