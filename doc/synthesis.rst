@@ -662,6 +662,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 63.0 and 37.3
      - 0, 0
      - 67 min, 12.8 GB
+   * - ``nen_smem``, second attempt
+     - 25,507 (1 macro)
+     - 30,225
+     - 17,426 um2, 42%
+     - 531.2 and 951.4
+     - 51.4 and 36.4
+     - 0, 0
+     - 41 min, 11.3 GB
    * - ``nen_code_ram``, third attempt
      - 3,487 (16 macros)
      - 6,290
@@ -697,6 +705,8 @@ The worst routed paths:
   register (``dispatch_o``), hold from the published-block input into its register.
 * ``nen_corr``: setup from the tracker's block register through the dump assembly into the final output word
   (``final_o``), hold from the pass input into the tracker's epoch number register.
+* ``nen_smem``: setup from the writer's ``write_q`` through the address multiplexer into the wrapper's falling-edge
+  address stage (``u_ram.g_macro.ram_addr_q``), in half a period, and hold in the ring's block metadata register.
 * ``nen_code_ram``: setup from the falling-edge write-data stage (``ram_wdata_q``) into a macro's write-data pin,
   in half a period, and hold from the access stage's port number into the read port register.
 
@@ -749,7 +759,10 @@ repair did not act on these pins. The third attempt ran with a hold repair margi
 reported no violation, because at WC the same pins have 23 ps. The margin was taken out of the flow configuration
 again, and a second attempt of ``nen_smem`` with it was stopped in detailed routing. The fix is the code RAM's
 falling-edge input stage (below), which now sits in the macro branch of both RAM wrappers and gives every macro input
-pin half a period of hold margin for no added latency. Neither block has been laid out again with it.
+pin half a period of hold margin for no added latency. The second attempt of ``nen_smem`` routed with it with no miss
+(routed blocks table). That run took the wrapper as first built, in which the read row register was loaded from the
+stage. The wrapper now loads it from its inputs on the rising edge, and the ring was not laid out again after that
+change.
 
 .. list-table:: Code RAM before the falling-edge stage, second attempt (``make pnr BLOCK=nen_code_ram``, whole,
    stopped in clock tree synthesis)
