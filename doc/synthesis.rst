@@ -891,11 +891,16 @@ event decoding, and each now passes a rising-edge register before its wrapper:
   arbitration. The W stream reads a record several cycles after its take.
 
 The lane's context RAM (``nen_chctx_arb``) is driven through an eleven-way fixed priority over requests that are
-themselves decoded from the context state, with computed addresses. ``nen_chctx`` synthesized with the stage has
-+192.8 ps of setup at WC (47,637 cells, ``make synth SYNTH_BLOCKS=nen_chctx``), on the path from the epoch input
-``epoch_valid_i`` through the request decode and the priority into the stage's write data
-(``u_arb.u_ram.g_macro.ram_wdata_q``). That is met, but with less margin than a layout usually needs, and a register in
-front of the context RAM would cost the lane a cycle on every context access.
+themselves decoded from the context state, with computed addresses. The first synthesis of the full design with the
+stage missed setup at WC by 4.4 ps on such a path, from the command register ``cmd_q`` of a lane's context control
+through the late check of the command against the context's cursor into the address stage of its context RAM
+(``u_chctx.u_arb.u_ram.g_macro.ram_addr_q``). The arbiter then took the write conditions of a commit and an insert
+into its address and write-data multiplexers, although only the request and write flags need them. Now the address
+and write data follow the grant alone and only the two flags wait for the conditions, which changes no access. With
+that, ``nen_chctx`` has +286.1 ps of setup at WC after synthesis (47,491 cells, ``make synth
+SYNTH_BLOCKS=nen_chctx``, against +192.8 ps before), on the path from the epoch input ``epoch_valid_i`` into the
+stage's write data (``u_arb.u_ram.g_macro.ram_wdata_q``). A register in front of the context RAM would cost the
+lane a cycle on every context access.
 
 ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the enables, which are reset, run on the rising
 edge of the clock inverted by ``nen_clk_inv``. Addresses and write data need no reset and sit on the falling edge of
