@@ -740,6 +740,11 @@ countdown register). With the current budgets the flow needs fewer cells, and th
      - global routing
      - overflow on 104 routing cells after 30 congestion iterations, on the ``latch_i`` nets between their pins at the
        die edge and the entry registers. Clock tree synthesis had met hold with no buffer.
+   * - ``nen_dma``, first
+     - global routing
+     - overflow after 30 congestion iterations, mostly on M6 beside the record ports (``rec_i``, about 1,800 bits)
+       and the AXI4 master's pins at the die edge, among the read data of the ring staging macros. Its pins now go
+       at one track on M4 to M7 (``NEN_WIDE_PORTS``). The second attempt has not been run.
    * - ``nen_smem``, first
      - routed, 0 DRC violations
      - hold -4.0 ps at BC from ``staging_q[9]`` into the write data pin of its macro, after hold repair at 0 ps margin
