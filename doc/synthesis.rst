@@ -670,6 +670,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 51.4 and 36.4
      - 0, 0
      - 41 min, 11.3 GB
+   * - ``nen_loop``
+     - 32,108 (3 macros)
+     - 33,947
+     - 21,965 um2, 41%
+     - 271.0 and 823.7
+     - 46.8 and 23.8
+     - 0, 0
+     - 48 min, 11.9 GB
    * - ``nen_code_ram``, third attempt
      - 3,487 (16 macros)
      - 6,290
@@ -707,6 +715,8 @@ The worst routed paths:
   (``final_o``), hold from the pass input into the tracker's epoch number register.
 * ``nen_smem``: setup from the writer's ``write_q`` through the address multiplexer into the wrapper's falling-edge
   address stage (``u_ram.g_macro.ram_addr_q``), in half a period, and hold in the ring's block metadata register.
+* ``nen_loop``: setup from the frame phase register ``phase_q`` through the operand select into the filter
+  multiplier's product register (``u_filter.u_mul.product_q``), hold in the CORDIC's output register.
 * ``nen_code_ram``: setup from the falling-edge write-data stage (``ram_wdata_q``) into a macro's write-data pin,
   in half a period, and hold from the access stage's port number into the read port register.
 
