@@ -1024,11 +1024,13 @@ the third epoch word (``0x98``) does not read as the first.
 
 Runs not made:
 
-* ``make pnr`` of ``nen_loop``, ``nen_dma``, ``nen_lane_sched``, ``nen_corr``, ``nen_chctx`` and ``nen_lock`` at
-  ``NEN_CFG_SMALL``, the acquisition sub-units, and ``nen_time`` with the current port budgets.
+* ``make pnr`` of ``nen_chctx`` and the acquisition sub-units, the second attempt of ``nen_dma``, and
+  ``nen_lock`` at ``NEN_CFG_SMALL`` to its end. That configuration leaves the lock unit at 50,054 cells, and its first
+  attempt was stopped in detailed routing, after clock tree synthesis and global routing, to leave the machine's
+  memory to another block.
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders), and of
   the reduced top since the acquisition unit took its sizes from ``CFG``.
 * ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
   Verilator build does not fit the machine (see above), so the netlist has not run the 50ms scenario and has not
-  been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage
-  and the reserved mode fix of the lane.
+  been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage,
+  the reserved mode fix of the lane, the RAM wrappers' stage and the acquisition sizes.
