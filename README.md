@@ -38,20 +38,22 @@ PPS and events, AXI stalls and an error response, resets of each domain under tr
 channels, a 2 ms slice of the all-channel run, the epoch record sets of all 72 channels and every register of the
 four C headers pass at the top level against the models (`top_cmds`, `top_time`, `top_axi`, `top_reset`, `top_r1`,
 `top_50ms`, `top_epoch`, `regs_map`). Every top-level test is a scenario of one shared bench (`dv/tb/top_env`) with
-one Verilator build. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
+one Verilator build. The acquisition unit takes its transform and snapshot sizes from the configuration struct, and
+at `NEN_CFG_SMALL` runs 1,024-point jobs bit-exact and refuses larger ones (`acq_small`). `make cdc` checks on the RTL
+that each sample clock stays in its own domain up to the front-end FIFOs. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
 
 | Unit | Function | State |
 | --- | --- | --- |
 | `nen_fe` | sample-domain index tagging and FIFO, gap and overflow handling, DC removal, blanking, two power-normalized LMS notches, requantizer, AGC histograms with snapshot | built, tested bit-exact, laid out on ASAP7 |
-| `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested, layout misses hold at BC by 4.0 ps on its macro's write data |
-| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference, both laid out on ASAP7, the code RAM with a falling-edge stage at its macro inputs |
-| `nen_lane` (`nen_corr`, `nen_chctx`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, start hold behind epochs bounded and asserted |
-| `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, `nen_dump_merge` laid out on ASAP7 |
-| `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured |
+| `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested, laid out on ASAP7 with the RAM wrapper's falling-edge stage |
+| `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference, both laid out on ASAP7, the code RAM with the falling-edge stage at its macro inputs that every RAM wrapper now has |
+| `nen_lane` (`nen_corr`, `nen_chctx`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, start hold behind epochs bounded and asserted, `nen_corr` laid out on ASAP7 |
+| `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, both laid out on ASAP7 |
+| `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured, laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model |
 | `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), `nen_epoch` layout misses hold at BC by 6.5 ps on its macro's write data |
-| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`) |
-| `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 |
+| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`) |
+| `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, both laid out on ASAP7 |
 | `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` |
@@ -82,7 +84,8 @@ are expected on the path.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every build file `rtl/*.f`, and `verible-verilog-format --verify` on every RTL file |
+| `make lint` | Verilator `-Wall` and slang on every build file `rtl/*.f`, `verible-verilog-format --verify` on every RTL file, and `make cdc` |
+| `make cdc` | Yosys with slang on the flattened `nen_fe` and `nen_top`: the clock of every register, every crossing between the core and the sample clocks, and five crossings planted in copies of the front end that it must report |
 | `make test` | every testbench in `dv/tb/` in Verilator with assertions on, random initial state and coverage on, then `N passed, N failed` |
 | `make test T=name` | one test |
 | `make elab` | Yosys with slang on every build, failing on a latch, combinational loop, undriven or multiply driven net |
@@ -107,15 +110,13 @@ top-level build `dv/cover/nen_top_coverage.vlt` keeps coverage to `rtl/top`, `rt
 because instrumenting every file more than doubled its C++ compile (2,409 against 863 processor seconds), while a unit
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
-On a clean clone of the submitted sources pinned to five processors (`taskset -c 3-7`, an empty build folder and an
-empty HOME) `.ci/run` ran for 43 minutes (2,608 s) while layouts and a long simulation used the other three: package
-set-up and `make lint` about 1 minute, `make test` 33 minutes (60 passed, `top_notch_near` listed), then
-`make elab`, `make formal-ci` and `make mutants` (32 killed, 2 waived, 4 proved) in 10 minutes. `make coverage` then
-failed, because the new clock inverter wrapper had neither a coverage point nor an exclusion. With its exclusion
-added, `make coverage` passed on the same build (99.5% of 1,420 line points, 99.1% of 1,744 branch points, 20 of 20
-cover points). The whole `.ci/run` was not repeated after that one-line fix. The previous sources passed `.ci/run` in
-60 minutes pinned to two processors against the 120-minute limit; the submitted sources, with three more top-level
-scenarios and longer unit runs (about 14 more minutes of processor time in `make test`), were not timed on two.
+On a clean clone of the submitted RTL and testbench (an empty build folder and an empty HOME) `.ci/run` passed in
+39 minutes (2,365 s) pinned to three processors (`taskset -c 4,6,7`) while layouts and a full synthesis used the
+others: `make test` 62 passed with `top_notch_near` listed, `make mutants` 32 killed, 2 waived and 4 proved, and
+`make coverage` 99.5% of 1,428 line points, 99.1% of 1,764 branch points and 20 of 20 cover points. The sources one
+RTL change earlier (before the context RAM arbiter change) passed in 55 minutes (3,327 s) pinned to two processors
+(`taskset -c 6,7`) on the same loaded machine, with the same figures. `.ci/run` prints no time per target, and it
+has not been timed on an idle machine.
 
 ## Measured results
 
@@ -145,8 +146,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_fe` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC (sample clock: +16,725.3 ps, +62.7 and +29.0 ps) | +552.4 ps, +56.4 and +22.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_regs_chan` routed, second attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +892.5 ps, +53.0 and +36.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs_chan` |
 | `nen_epoch` routed, third attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +792.0 ps, +23.1 and -6.5 ps (miss), 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
-| `nen_smem` routed, first attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,016.7 ps, +30.9 and -4.0 ps (miss), 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_smem` |
-| `nen_time` routed with the earlier port budgets (from `clk_i` at its port): setup slack at WC, hold slack at BC, unrouted nets, DRC | +958.3 ps, +20.0 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time` |
+| `nen_smem` routed, second attempt, with the falling-edge stage in the RAM wrapper: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +531.2 ps, +51.4 and +36.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_smem` |
+| `nen_time` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +913.4 ps, +51.0 and +19.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time` |
+| `nen_lane_sched` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +367.2 ps, +41.3 and +27.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_lane_sched` |
+| `nen_loop` routed, with the RAM wrappers' falling-edge stage: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +271.0 ps, +46.8 and +23.8 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_loop` |
+| `nen_corr` (lane sub-unit) routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +580.0 ps, +63.0 and +37.3 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_corr` |
 | `nen_regs` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,404.0 ps, +60.1 and +37.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs` |
 | `nen_dump_merge` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,009.6 ps, +100.0 and +44.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_dump_merge` |
 | `nen_code` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,433.1 ps, +67.4 and +30.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_code` |
@@ -154,8 +158,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | synthesis setup slack at WC: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
+| `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
+| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +286.1, +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
-| line and branch coverage of `rtl/` by 50 of the 51 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,420 line points, 99.1% of 1,744 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` by 51 of the 52 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,428 line points, 99.1% of 1,764 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped, 256 checks | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 908,102 cells (132 macros), +351.5 ps (57 min at `NUM_CORES=1`, peak 4.4 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
 | that netlist from X through reset in Icarus | the 15 control outputs known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
@@ -173,21 +179,24 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.63 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24.
-- Mutants m003 and m009 are waived as equivalent (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
+- Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `make test` took 33 minutes on five processors shared with layouts (`.ci/run` 43 minutes), past the ten-minute aim for `make test`. It has not been timed on an idle eight-processor machine or on two processors on the submitted sources.
-- The layouts of `nen_smem` (first attempt) and `nen_epoch` (third) route with no DRC violation but miss hold at BC by 4.0 and 6.5 ps (`make pnr BLOCK=nen_smem`, `make pnr BLOCK=nen_epoch`): a register on the rising edge drives a macro's write-data pin directly, the fakeram asks for 50 ps of hold at both corners from its one Liberty view, and the flow's hold repair acted only at WC, where the same pins have 23 to 31 ps. The intended fix, the code RAM's falling-edge input stage in the macro branch of the RAM wrappers, has not been made. The first attempts of `nen_regs_chan` and `nen_epoch` stopped on hold in clock tree synthesis while the port budgets counted from the ideal clock, and the second of `nen_epoch` in global routing before its pins went on four layers (synthesis chapter).
-- Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). Two requirements are checked nowhere: that each sample clock stays in its own domain up to the front-end FIFOs (no clock-domain check is run) and that the RTL hard-codes no code but GPS L1 C/A. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
+- `.ci/run` took 39 minutes on three processors and 55 minutes on two, on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
+- The RAM wrappers load every macro input on the falling edge, the fix for the hold misses at BC of the first `nen_smem` layout (-4.0 ps) and the third `nen_epoch` layout (-6.5 ps) on a macro's write data (design review A14). `nen_smem` routed with it with no miss, on the wrapper as first built, which loaded the read row register from the stage; the wrapper now loads it from its inputs on the rising edge. The layout of `nen_epoch` with the stage had not finished when these results were written, so its miss stays open.
+- Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Not laid out yet: `nen_time` with the current port budgets (routed only with the earlier ones), `nen_loop`, `nen_dma`, `nen_lane_sched`, the lane as `nen_corr` and `nen_chctx` (whose two output FIFOs, about 17,700 cells, are in neither), `nen_lock` and `nen_chctx` at `NEN_CFG_SMALL` (both past 40,000 cells at full size), and the acquisition sub-units. Detailed routing takes 40 to 60 minutes and 10 to 13 GB for 25,000 to 40,000 cells at `NUM_CORES=3`, so two layouts at most run at once on the 24 GB machine.
-- `make gate-track` has not run. The reduced `nen_top` netlist has 908,102 cells, mostly the acquisition unit at full size (see the next item), and its Verilator build held 9.6 GB for 96 minutes without finishing. A netlist flattened by Yosys was estimated from a sample at about 17 GB in Verilator, beyond the machine. So the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist (synthesized from sources before the code RAM's falling-edge stage and the reserved mode fix), and `make gate-rtl` passes.
-- The acquisition unit takes its transform sizes and snapshot RAM from its own package (8,192 points, 32,768 samples) and reads neither `fft_max_points` nor the snapshot size of the configuration struct, so `NEN_CFG_SMALL` does not shrink it. Its FFT engine (144,169 cells) and peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout and cannot be reduced through the configuration struct.
-- Whether a command near its pass is late, and which pass an update commit reaches, depend on arbitration timing. The lane chapter gives the bounds.
+- Not laid out yet: `nen_chctx` (at full size or at `NEN_CFG_SMALL`, whose two output FIFOs with those of `nen_corr`, about 17,700 cells, are in neither sub-unit), `nen_lock` (50,054 cells even at `NEN_CFG_SMALL`, past the 40,000 of one layout; its first attempt at that size was stopped in detailed routing to leave memory for another block), the second attempt of `nen_dma` with its pins on four layers, and the acquisition sub-units. Detailed routing takes 35 to 65 minutes and 11 to 13 GB for 25,000 to 40,000 cells at `NUM_CORES=3`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- `make gate-track` has not run, after two attempts. The reduced `nen_top` netlist had 908,102 cells, mostly the acquisition unit, and its Verilator build held 9.6 GB for 96 minutes without finishing. A netlist flattened by Yosys was estimated from a sample at about 17 GB in Verilator, beyond the machine. The acquisition unit now shrinks at `NEN_CFG_SMALL`, but only by about 78,000 cells, so the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, which was synthesized from sources before the code RAM's falling-edge stage, the reserved mode fix, the RAM wrappers' stage and the acquisition sizes, and was not synthesized again. `make gate-rtl` passed on the earlier sources too and was not run again.
+- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The `top_lock` bit-sync run of `make top-lock-long` was made on the sources before the lane's start hold change.
 - `make top-acq` (the acquisition target job at the top level) has not been run to its end on the current scenario. An earlier build run with `+acq_target` gave the target job bit-exact at 848,371 search cycles before stopping on a bench error in a later job, since fixed. The target is met on the unit bench (`make test T=acq_unit`).
+- The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS` (`common_ram_asap7` for every macro shape of both wrappers, and `acq_fft`). Every other bench, the top level included, runs the behavioral arrays, which have no stage. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run.
+- `nen_chctx` has +286.1 ps of setup at WC after synthesis with the wrapper stage, on the half-period path from the epoch input through the request priority into the context RAM's stage (`make synth SYNTH_BLOCKS=nen_chctx`), less margin than a layout usually needs. It has not been laid out, at full size or at `NEN_CFG_SMALL`.
+- The unbounded start wait behind epochs (design review A9) was found by reading. Its fix and bounds are checked on `lane_unit` only, and the failing order has not been run at the top level.
+- The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
