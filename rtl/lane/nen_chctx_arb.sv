@@ -108,16 +108,6 @@ module nen_chctx_arb
   );
 
   // PORT
-  // Address and write data follow the grant alone, and only the request and write flags wait for
-  // the write conditions of a commit or an insert. The conditions decode the command against the
-  // context state, and the RAM wrapper takes its inputs on the falling edge, so keeping them out of
-  // the address and data multiplexers leaves those paths half a period.
-  logic write_commit;
-  logic write_insert;
-
-  assign write_commit = commit_here_i && commit_i.action != CommitStop;
-  assign write_insert = insert_write_i;
-
   always_comb begin
     ram_req = 1'b0;
     ram_we = 1'b0;
@@ -139,9 +129,9 @@ module nen_chctx_arb
     end else if (grant_load_o) begin
       ram_req = 1'b1;
       ram_addr_sel = ram_addr(load_word_i, load_ctx_i);
-    end else if (grant_commit_o) begin
-      ram_req = write_commit;
-      ram_we  = write_commit;
+    end else if (grant_commit_o && commit_here_i && commit_i.action != CommitStop) begin
+      ram_req = 1'b1;
+      ram_we  = 1'b1;
       if (commit_i.action == CommitStart) begin
         ram_addr_sel = ram_addr(LaneWordCode, commit_ctx_i);
         ram_wdata = RamWidth'(commit_i.cfg.code);
@@ -149,9 +139,9 @@ module nen_chctx_arb
         ram_addr_sel = ram_addr(LaneWordSetup, commit_ctx_i);
         ram_wdata = RamWidth'({commit_i.cfg.int_periods, commit_i.cfg.tap_offset});
       end
-    end else if (grant_insert_o) begin
-      ram_req = write_insert;
-      ram_we = write_insert;
+    end else if (grant_insert_o && insert_write_i) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
       ram_addr_sel = ram_addr(insert_slot_i ? LaneWordSlot1 : LaneWordSlot0, insert_ctx_i);
       ram_wdata = RamWidth'(insert_i);
     end
