@@ -142,7 +142,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis: cells, setup slack at WC | 1,477,002 cells (156 macros, 223,801 flops), +81.4 ps | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis, with the RAM wrappers' falling-edge stage: cells, setup slack at WC | 1,486,001 cells (156 macros, 232,757 flops), -4.4 ps (miss, on a lane's context RAM path) | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC (sample clock: +16,725.3 ps, +62.7 and +29.0 ps) | +552.4 ps, +56.4 and +22.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_regs_chan` routed, second attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +892.5 ps, +53.0 and +36.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs_chan` |
 | `nen_epoch` routed, third attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +792.0 ps, +23.1 and -6.5 ps (miss), 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
@@ -159,7 +159,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
-| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +286.1, +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
+| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +192.8, +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 51 of the 52 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,428 line points, 99.1% of 1,764 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's 50ms scenario on the RTL at `NEN_CFG_SMALL` (four C/A channels), 2 ms, the reference for the gate-level run | 7 dump records bit-exact, 0 dropped, 256 checks | | `make gate-rtl` |
@@ -197,6 +197,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The `top_lock` bit-sync run of `make top-lock-long` was made on the sources before the lane's start hold change.
 - `make top-acq` (the acquisition target job at the top level) has not been run to its end on the current scenario. An earlier build run with `+acq_target` gave the target job bit-exact at 848,371 search cycles before stopping on a bench error in a later job, since fixed. The target is met on the unit bench (`make test T=acq_unit`).
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS` (`common_ram_asap7` for every macro shape of both wrappers, and `acq_fft`). Every other bench, the top level included, runs the behavioral arrays, which have no stage. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run.
-- `nen_chctx` has +286.1 ps of setup at WC after synthesis with the wrapper stage, on the half-period path from the epoch input through the request priority into the context RAM's stage (`make synth SYNTH_BLOCKS=nen_chctx`), less margin than a layout usually needs. It has not been laid out, at full size or at `NEN_CFG_SMALL`.
+- The full design misses setup at WC by 4.4 ps after synthesis (`make synth`), on the half-period path from a lane's command register through the late check and the context RAM's arbiter into the RAM wrapper's falling-edge address stage. `nen_chctx` alone has +192.8 ps there (`make synth SYNTH_BLOCKS=nen_chctx`). Taking the write conditions out of the arbiter's address and data multiplexers gave the unit +286.1 ps but the full design -95.7 ps, so it was taken back. The fix left to make is a register in front of the context RAM, which costs the lane a cycle per context access. `nen_chctx` has not been laid out.
 - The unbounded start wait behind epochs (design review A9) was found by reading. Its fix and bounds are checked on `lane_unit` only, and the failing order has not been run at the top level.
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
