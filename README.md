@@ -168,7 +168,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Of the units, `nen_code`, `nen_code_ram`, `nen_dump_merge`, `nen_regs`, `nen_regs_chan` and `nen_fe` are routed with no miss with the current constraints, and `nen_time` with the earlier port budgets. `nen_smem` and `nen_epoch` route clean but miss hold at BC by a few picoseconds on a macro's write data. The lane's halves, `nen_loop`, `nen_dma`, `nen_lane_sched`, `nen_lock` and the acquisition sub-units have not been laid out.
+Of the units, `nen_code`, `nen_code_ram`, `nen_dump_merge`, `nen_regs`, `nen_regs_chan`, `nen_fe`, `nen_time`, `nen_lane_sched`, `nen_corr`, `nen_loop` and `nen_smem` (its second attempt, with the RAM wrapper's falling-edge stage) are routed with no miss with the current constraints. `nen_epoch` routes clean but its best layout, before the wrapper stage, misses hold at BC by 6.5 ps on a macro's write data. The first `nen_dma` layout stopped in global routing. `nen_chctx`, `nen_lock` and the acquisition sub-units have not been laid out (known issues).
 
 ## Known issues
 
