@@ -111,12 +111,11 @@ because instrumenting every file more than doubled its C++ compile (2,409 agains
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
 On a clean clone of the submitted RTL and testbench (an empty build folder and an empty HOME) `.ci/run` passed in
-39 minutes (2,365 s) pinned to three processors (`taskset -c 4,6,7`) while layouts and a full synthesis used the
-others: `make test` 62 passed with `top_notch_near` listed, `make mutants` 32 killed, 2 waived and 4 proved, and
-`make coverage` 99.5% of 1,428 line points, 99.1% of 1,764 branch points and 20 of 20 cover points. The sources one
-RTL change earlier (before the context RAM arbiter change) passed in 55 minutes (3,327 s) pinned to two processors
-(`taskset -c 6,7`) on the same loaded machine, with the same figures. `.ci/run` prints no time per target, and it
-has not been timed on an idle machine.
+55 minutes (3,327 s) pinned to two processors (`taskset -c 6,7`) while layouts and a full synthesis used the others:
+`make test` 62 passed with `top_notch_near` listed, `make mutants` 32 killed, 2 waived and 4 proved, and
+`make coverage` 99.5% of 1,428 line points, 99.1% of 1,764 branch points and 20 of 20 cover points. A version with a
+changed context RAM arbiter, since taken back, passed in 39 minutes (2,365 s) on three processors of the same loaded
+machine with the same figures. `.ci/run` prints no time per target, and it has not been timed on an idle machine.
 
 ## Measured results
 
