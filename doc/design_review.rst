@@ -299,5 +299,4 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        users for the half-period setup cost (``nen_chctx`` +192.8 ps alone, and a 4.4 ps miss in the full design on its
        context RAM path, a known issue).
        ``make pnr BLOCK=nen_smem`` (second attempt) and ``make pnr BLOCK=nen_loop`` routed with the stage with no
-       miss. ``make pnr BLOCK=nen_epoch`` has not finished with the stage, so its hold miss at BC (6.5 ps) stays a
-       known issue.
+       miss. ``make pnr BLOCK=nen_epoch`` (fourth attempt) routed with the stage with no miss.

@@ -680,6 +680,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 46.8 and 23.8
      - 0, 0
      - 48 min, 11.9 GB
+   * - ``nen_epoch``, fourth attempt
+     - 22,585 (2 macros)
+     - 28,426
+     - 22,830 um2, 42%
+     - 186.6 and 582.6
+     - 65.1 and 30.6
+     - 0, 0
+     - 55 min, 11.3 GB
    * - ``nen_code_ram``, third attempt
      - 3,487 (16 macros)
      - 6,290
@@ -719,6 +727,9 @@ The worst routed paths:
   address stage (``u_ram.g_macro.ram_addr_q``), in half a period, and hold in the ring's block metadata register.
 * ``nen_loop``: setup from the frame phase register ``phase_q`` through the operand select into the filter
   multiplier's product register (``u_filter.u_mul.product_q``), hold in the CORDIC's output register.
+* ``nen_epoch``: setup from the entry's channel register ``in_channel`` through the buffer address into the
+  wrapper's falling-edge address stage (``g_bank[0].u_ram.g_macro.ram_addr_q``), in half a period, and hold in the
+  ring's free flags.
 * ``nen_code_ram``: setup from the falling-edge write-data stage (``ram_wdata_q``) into a macro's write-data pin,
   in half a period, and hold from the access stage's port number into the read port register.
 
@@ -779,7 +790,8 @@ falling-edge input stage (below), which now sits in the macro branch of both RAM
 pin half a period of hold margin for no added latency. The second attempt of ``nen_smem`` routed with it with no miss
 (routed blocks table). That run took the wrapper as first built, in which the read row register was loaded from the
 stage. The wrapper now loads it from its inputs on the rising edge, and the ring was not laid out again after that
-change.
+change. The fourth attempt of ``nen_epoch`` ran on the current wrapper and routed with no miss, with +30.6 ps of hold
+at BC.
 
 .. list-table:: Code RAM before the falling-edge stage, second attempt (``make pnr BLOCK=nen_code_ram``, whole,
    stopped in clock tree synthesis)
