@@ -51,7 +51,7 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, both laid out on ASAP7 |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured, laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model |
-| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), `nen_epoch` layout misses hold at BC by 6.5 ps on its macro's write data |
+| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), `nen_epoch` laid out on ASAP7 with the RAM wrapper's falling-edge stage |
 | `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count and decision agreement met on the `acq_unit` bench (`make acq-trials`), jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
@@ -144,7 +144,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | full design `nen_top` after synthesis, with the RAM wrappers' falling-edge stage: cells, setup slack at WC | 1,486,001 cells (156 macros, 232,757 flops), -4.4 ps (miss, on a lane's context RAM path) | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC (sample clock: +16,725.3 ps, +62.7 and +29.0 ps) | +552.4 ps, +56.4 and +22.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_regs_chan` routed, second attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +892.5 ps, +53.0 and +36.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs_chan` |
-| `nen_epoch` routed, third attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +792.0 ps, +23.1 and -6.5 ps (miss), 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
+| `nen_epoch` routed, fourth attempt, with the falling-edge stage in the RAM wrapper: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +186.6 ps, +65.1 and +30.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
 | `nen_smem` routed, second attempt, with the falling-edge stage in the RAM wrapper: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +531.2 ps, +51.4 and +36.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_smem` |
 | `nen_time` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +913.4 ps, +51.0 and +19.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time` |
 | `nen_lane_sched` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +367.2 ps, +41.3 and +27.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_lane_sched` |
@@ -167,7 +167,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Of the units, `nen_code`, `nen_code_ram`, `nen_dump_merge`, `nen_regs`, `nen_regs_chan`, `nen_fe`, `nen_time`, `nen_lane_sched`, `nen_corr`, `nen_loop` and `nen_smem` (its second attempt, with the RAM wrapper's falling-edge stage) are routed with no miss with the current constraints. `nen_epoch` routes clean but its best layout, before the wrapper stage, misses hold at BC by 6.5 ps on a macro's write data. The first `nen_dma` layout stopped in global routing. `nen_chctx`, `nen_lock` and the acquisition sub-units have not been laid out (known issues).
+Of the units, `nen_code`, `nen_code_ram`, `nen_dump_merge`, `nen_regs`, `nen_regs_chan`, `nen_fe`, `nen_time`, `nen_lane_sched`, `nen_corr`, `nen_loop`, `nen_smem` and `nen_epoch` (the last two in their second and fourth attempts, with the RAM wrapper's falling-edge stage) are routed with no miss with the current constraints. The first `nen_dma` layout stopped in global routing. `nen_chctx`, `nen_lock` and the acquisition sub-units have not been laid out (known issues).
 
 ## Known issues
 
@@ -181,7 +181,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `.ci/run` took 39 minutes on three processors and 55 minutes on two, on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
-- The RAM wrappers load every macro input on the falling edge, the fix for the hold misses at BC of the first `nen_smem` layout (-4.0 ps) and the third `nen_epoch` layout (-6.5 ps) on a macro's write data (design review A14). `nen_smem` routed with it with no miss, on the wrapper as first built, which loaded the read row register from the stage; the wrapper now loads it from its inputs on the rising edge. The layout of `nen_epoch` with the stage had not finished when these results were written, so its miss stays open.
+- The second `nen_smem` layout (`make pnr BLOCK=nen_smem`) was routed on the RAM wrapper as first built with its falling-edge stage, which loaded the read row register from the stage. The wrapper now loads that register from its inputs on the rising edge, and the ring was not laid out again after that change (`nen_epoch`, `nen_loop` ran on the current wrapper).
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
