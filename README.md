@@ -199,3 +199,4 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The full design misses setup at WC by 4.4 ps after synthesis (`make synth`), on the half-period path from a lane's command register through the late check and the context RAM's arbiter into the RAM wrapper's falling-edge address stage. `nen_chctx` alone has +192.8 ps there (`make synth SYNTH_BLOCKS=nen_chctx`). Taking the write conditions out of the arbiter's address and data multiplexers gave the unit +286.1 ps but the full design -95.7 ps, so it was taken back. The fix left to make is a register in front of the context RAM, which costs the lane a cycle per context access. `nen_chctx` has not been laid out.
 - The unbounded start wait behind epochs (design review A9) was found by reading. Its fix and bounds are checked on `lane_unit` only, and the failing order has not been run at the top level.
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
+- The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change and before the unit took its sizes from `CFG`, and have not been repeated at full size.
