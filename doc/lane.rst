@@ -384,6 +384,12 @@ shadow slot, and the writeback of a pass that stops at a dump at n sets it to n 
 is below the horizon in the cycle its insert is granted. Because the loader outranks inserts and reads both slots in
 consecutive grants, a command is either in a slot when its pass is loaded or is late.
 
+The late, channel and range checks are registered a cycle ahead from the command that the input register holds next,
+so the insert request reaches the context RAM's falling-edge address stage from flops. A horizon written in one cycle
+is seen by the registered check only in the next, so no insert is granted in the cycle after a load, a writeback that
+stops at a dump, or a start or stop commit. ``LateCheckCurrent`` asserts that the registered check equals the
+horizon comparison in every cycle an insert can be granted.
+
 Seen from the ports, a command taken on ``cmd_i`` after the dispatch handshake of the pass whose block holds its
 sample is always late. One taken at least 24 cycles before that handshake is never late, provided no loop update,
 commit, time loss or epoch reaches the lane in between and ``status_ready_i`` stays high. Between the two the outcome

@@ -249,22 +249,23 @@ module nen_chctx
   logic     cmd_valid_q;
   nco_cmd_t cmd_q;
   context_t cmd_ctx;
-  logic     cmd_here;
-  logic     cmd_range_bad;
-  logic     cmd_late;
+  logic     cmd_here_q;
+  logic     cmd_range_bad_q;
+  logic     cmd_late_q;
+  logic     horizon_moved_q;  // a horizon was written in the last cycle
   logic     cmd_needs_slot;
   logic     cmd_slot;
   localparam logic signed [CodeAdjWidth-1:0] AdjustLimit = CodeAdjWidth'(64'd1 << 49);
 
+  function automatic logic adjust_out_of_range(logic signed [CodeAdjWidth-1:0] adjust);
+    return (adjust > AdjustLimit) || (adjust < -AdjustLimit);
+  endfunction
+
   assign cmd_ctx = to_ctx(cmd_q.channel);
-  assign cmd_here = on_lane(cmd_q.channel);
-  assign cmd_range_bad = (cmd_q.code_adjust > AdjustLimit) || (cmd_q.code_adjust < -AdjustLimit);
-  assign cmd_late = (cmd_q.index < cursor_q[cmd_ctx]) ||
-      (resume_q[cmd_ctx] && (cmd_q.index == cursor_q[cmd_ctx]));
-  assign cmd_needs_slot = cmd_here && enabled_q[cmd_ctx] && !cmd_range_bad && !cmd_late;
+  assign cmd_needs_slot = cmd_here_q && enabled_q[cmd_ctx] && !cmd_range_bad_q && !cmd_late_q;
   assign cmd_slot = slot0_q[cmd_ctx];
   assign cmd_ready_o = live_q && !cmd_valid_q;
-  assign req_insert = cmd_valid_q && stage_empty && flush_idle &&
+  assign req_insert = cmd_valid_q && stage_empty && flush_idle && !horizon_moved_q &&
       (!cmd_needs_slot || !slot0_q[cmd_ctx] || !slot1_q[cmd_ctx]);
 
   // LOADER
@@ -493,9 +494,9 @@ module nen_chctx
       .commit_ctx_i      (commit_ctx),
       .grant_insert_i    (grant_insert),
       .insert_i          (cmd_q),
-      .insert_here_i     (cmd_here),
+      .insert_here_i     (cmd_here_q),
       .insert_ctx_i      (cmd_ctx),
-      .insert_range_bad_i(cmd_range_bad),
+      .insert_range_bad_i(cmd_range_bad_q),
       .insert_write_i    (cmd_needs_slot),
       .close_pass_o      (close_pass),
       .close_alive_o     (close_alive),
@@ -542,6 +543,36 @@ module nen_chctx
       end else if (grant_loss) begin
         loss_q[loss_ctx] <= 1'b0;
       end
+    end
+  end
+
+  // LATE CHECK
+  // The checks are registered from the command that cmd_q holds in the next cycle, so the insert's
+  // path into the context RAM's falling-edge address stage starts at a flop. A horizon written in
+  // the current cycle is not seen until the cycle after, so an insert waits out that cycle.
+  /* verilator lint_off UNUSEDSIGNAL */  // the other fields are taken from cmd_q
+  nco_cmd_t cmd_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  context_t cmd_next_ctx;
+  logic     horizon_move;
+
+  assign cmd_next = (cmd_valid_i && cmd_ready_o) ? cmd_i : cmd_q;
+  assign cmd_next_ctx = to_ctx(cmd_next.channel);
+  assign horizon_move = load_point || (close_pass && close_alive && wb_close.wait_update) ||
+      (grant_commit && commit_here && commit_q.action != CommitUpdate);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_here_q <= 1'b0;
+      cmd_range_bad_q <= 1'b0;
+      cmd_late_q <= 1'b0;
+      horizon_moved_q <= 1'b0;
+    end else begin
+      cmd_here_q <= on_lane(cmd_next.channel);
+      cmd_range_bad_q <= adjust_out_of_range(cmd_next.code_adjust);
+      cmd_late_q <= (cmd_next.index < cursor_q[cmd_next_ctx]) ||
+          (resume_q[cmd_next_ctx] && (cmd_next.index == cursor_q[cmd_next_ctx]));
+      horizon_moved_q <= horizon_move;
     end
   end
 
@@ -692,6 +723,15 @@ module nen_chctx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic here_now;
+  logic range_bad_now;
+  logic late_now;
+
+  assign here_now = on_lane(cmd_q.channel);
+  assign range_bad_now = adjust_out_of_range(cmd_q.code_adjust);
+  assign late_now = (cmd_q.index < cursor_q[cmd_ctx]) ||
+      (resume_q[cmd_ctx] && (cmd_q.index == cursor_q[cmd_ctx]));
+
   // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   NoDispatchInFlight :
@@ -719,6 +759,14 @@ module nen_chctx
       status_valid_o && !status_ready_i |=> status_valid_o && $stable(
       status_o
   ));
+
+  CommandChecksCurrent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_q |-> cmd_here_q == here_now && cmd_range_bad_q == range_bad_now);
+
+  LateCheckCurrent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_q && cmd_here_q && !horizon_moved_q |-> cmd_late_q == late_now);
 
   NoInsertBetweenSlots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_point |=> !grant_insert);
