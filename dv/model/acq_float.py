@@ -53,6 +53,26 @@ def replica(job, code_ram=None):
     return c
 
 
+def job_legal(job, max_points=8192, snapshot_points=32768):
+    """The job check on the fields a search uses, at the default configuration unless told."""
+    log2n = job["log2_points"]
+    if not 10 <= log2n <= 13 or (1 << log2n) > max_points:
+        return False
+    if job["half"] not in (0, 1) or not 1 <= job["coherent"] <= 32 or not 1 <= job["noncoherent"] <= 32:
+        return False
+    length = job["code"]["length"]
+    if not 1 <= length <= 0xFFFF or not 0 <= job["start_chip"] < length:
+        return False
+    if not 1 <= job["code_step"] <= 0xFFFFFFFF or not 1 <= job["bins"] <= 64:
+        return False
+    if job["coherent"] * job["noncoherent"] * (1 << log2n) > snapshot_points:
+        return False
+
+    # the replica may not run past one primary period over the valid lags
+    lags = (1 << log2n) >> job["half"]
+    return (lags - 1) * job["code_step"] < length << 32
+
+
 def unpack(points):
     """Snapshot bytes {q[3:0], i[3:0]} to complex values."""
     p = np.asarray(points, dtype=np.uint8)
@@ -63,6 +83,8 @@ def unpack(points):
 
 def search(job, points, code_ram=None):
     """Tables A_b[n] and the decision, as double-precision values."""
+    if not job_legal(job):
+        raise ValueError("job refused by the job check")
     n_points = 1 << job["log2_points"]
     lags = n_points // 2 if job["half"] else n_points
     ncoh, nnc, bins = job["coherent"], job["noncoherent"], job["bins"]

@@ -229,6 +229,10 @@ int nen_acq_job_legal(const nen_acq_job_t *job, unsigned max_points, unsigned sn
   if (job->code_step == 0) return 0;
   if (job->bins < 1 || job->bins > NEN_ACQ_MAX_BINS) return 0;
   if ((uint64_t)job->coherent * job->noncoherent * (1u << job->log2_points) > snapshot_points) return 0;
+
+  /* A replica that runs past one primary period repeats, so the correlation has an alias of the best peak. */
+  uint64_t lags = job->half ? (1u << job->log2_points) / 2 : (1u << job->log2_points);
+  if ((lags - 1) * job->code_step >= (uint64_t)job->code.length << 32) return 0;
   return 1;
 }
 

@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "acq_search"))
 import acq_ref  # noqa: E402
 
 MAX_BINS = 64
+CA_8192 = 1023 << 19  # C/A at 8,192 points per code period
 CA_OCTAL_HEAD = {1: 0o1440, 2: 0o1620, 3: 0o1710, 4: 0o1744, 17: 0o1156, 32: 0o1712}
 
 
@@ -494,7 +495,7 @@ def check_search(lib, gen, check):
     # full scale, all coherent and all non-coherent, at 8,192 points (the 38-bit sums must not wrap)
     for coherent, noncoherent in ((4, 1), (1, 4)):
         job = make_job(log2_points=13, coherent=coherent, noncoherent=noncoherent, code=ca_code(9),
-                       code_step=1 << 29, bins=2, doppler_step=hz_to_step(2000, 8.192e6))
+                       code_step=CA_8192, bins=2, doppler_step=hz_to_step(2000, 8.192e6))
         _, rep = c_replica(lib, job)
         block = np.where(rep > 0, 0x77, 0x99).astype(np.uint8)   # (7, 7) and (-7, -7)
         points = np.tile(block, 4)
@@ -515,8 +516,8 @@ def check_legal(lib, check):
              ({"noncoherent": 32, "coherent": 1, "log2_points": 10}, 1), ({"noncoherent": 32, "coherent": 2,
                                                                             "log2_points": 10}, 0),
              ({"start_chip": 1023}, 0), ({"start_chip": 1022}, 1), ({"code_step": 0}, 0), ({"bins": 0}, 0),
-             ({"bins": 65}, 0), ({"bins": 64}, 1), ({"log2_points": 13, "coherent": 4}, 1),
-             ({"log2_points": 13, "coherent": 4, "noncoherent": 2}, 0)]
+             ({"bins": 65}, 0), ({"bins": 64}, 1), ({"log2_points": 13, "coherent": 4, "code_step": CA_8192}, 1),
+             ({"log2_points": 13, "coherent": 4, "noncoherent": 2, "code_step": CA_8192}, 0)]
     for fields, expect in cases:
         got = lib.nen_acq_job_legal(ct.byref(c_job(dict(base, **fields))), 8192, 32768)
         check(got == expect, f"legality of {fields}: {got}")
