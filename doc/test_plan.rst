@@ -402,7 +402,10 @@ Unit tests
        from the recursions: back-to-back blocks, size changes, pauses, flushes and resets in mid-stream.
    * - ``acq_model``
      - The acquisition model against NumPy and independent calculations: transforms within a rounding bound,
-       rotation, capture, replica, decision rule, a strong C/A signal found at its code phase and Doppler.
+       rotation, capture, replica, decision rule, a strong C/A signal found at its code phase and Doppler. The job
+       check of the C model and of the float search, including the one-period limit on the replica at its boundary
+       in both modes, and a 4,096-point C/A job that the limit refuses, whose correlation has a second peak equal to
+       the best.
    * - ``acq_search``
      - Eleven jobs through a real capture against an integer reference: the target case, every FFT size, half mode,
        a start chip, a memory code, capture of the next block, Late, band reset waiting and running, NoSnapshot, and

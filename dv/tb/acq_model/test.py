@@ -15,6 +15,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "acq_search"))
 import acq_ref  # noqa: E402
 
 MAX_BINS = 64
+CA_2048 = 1023 << 21  # C/A at 2,048 points per code period
 CA_8192 = 1023 << 19  # C/A at 8,192 points per code period
 CA_OCTAL_HEAD = {1: 0o1440, 2: 0o1620, 3: 0o1710, 4: 0o1744, 17: 0o1156, 32: 0o1712}
 
@@ -519,8 +520,143 @@ def check_legal(lib, check):
              ({"bins": 65}, 0), ({"bins": 64}, 1), ({"log2_points": 13, "coherent": 4, "code_step": CA_8192}, 1),
              ({"log2_points": 13, "coherent": 4, "noncoherent": 2, "code_step": CA_8192}, 0)]
     for fields, expect in cases:
-        got = lib.nen_acq_job_legal(ct.byref(c_job(dict(base, **fields))), 8192, 32768)
+        job = dict(base, **fields)
+        got = lib.nen_acq_job_legal(ct.byref(c_job(job)), 8192, 32768)
         check(got == expect, f"legality of {fields}: {got}")
+        if not set(fields) & {"band", "capture", "block", "mix_step", "resample_step", "requant_shift"}:
+            check(acq_float.job_legal(job) == bool(expect), f"float legality of {fields}")
+
+
+def replica_fits(log2_points, half, length, code_step):
+    lags = (1 << log2_points) >> half
+    return (lags - 1) * code_step < length << 32
+
+
+def largest_step(log2_points, half, length):
+    lags = (1 << log2_points) >> half
+    return ((length << 32) - 1) // (lags - 1)
+
+
+def check_replica_period(lib, check, rng):
+    def legality(job):
+        return lib.nen_acq_job_legal(ct.byref(c_job(job)), 8192, 32768), int(acq_float.job_legal(job))
+
+    # (L - 1) is odd and code_step below 2^32, so (L - 1) code_step never equals length 2^32 and the pair
+    # below is the whole boundary
+    for log2n, half, length in ((11, 0, 1023), (11, 1, 1000), (12, 0, 4092), (12, 1, 1023), (13, 0, 4092),
+                                (13, 1, 1023), (13, 0, 8000), (10, 0, 100), (10, 1, 1)):
+        step = largest_step(log2n, half, length)
+        lags = (1 << log2n) >> half
+        check((lags - 1) * step < length << 32 <= (lags - 1) * (step + 1) and step < 0xFFFFFFFF,
+              f"boundary step {step}")
+        code = dict(ca_code(1), length=length)
+        for code_step, expect in ((step, 1), (step + 1, 0)):
+            job = make_job(log2_points=log2n, half=half, code=code, code_step=code_step)
+            got = legality(job)
+            check(got == (expect, expect), f"N {1 << log2n} half {half} length {length} step {code_step}: "
+                                           f"model and float {got}, expected {expect}")
+
+    # C/A at 2,048 points per period: one period fits 2,048 lags, not 4,096
+    for log2n, half, expect in ((11, 0, 1), (11, 1, 1), (12, 0, 0), (12, 1, 1), (13, 0, 0), (13, 1, 0)):
+        check(int(replica_fits(log2n, half, 1023, CA_2048)) == expect, f"rule at N {1 << log2n} half {half}")
+        got = legality(make_job(log2_points=log2n, half=half, code_step=CA_2048))
+        check(got == (expect, expect), f"C/A at 2,048 points per period, N {1 << log2n} half {half}: {got}")
+
+    # at 1,024 points full mode every step fits a 1,023-chip code
+    got = legality(make_job(log2_points=10, code_step=0xFFFFFFFF))
+    check(got == (1, 1), f"N 1,024 at the largest step: {got}")
+
+    # random jobs near the boundary against the rule
+    mismatches = 0
+    for _ in range(3000):
+        log2n, half = int(rng.integers(10, 14)), int(rng.integers(0, 2))
+        length = int(rng.choice([int(rng.integers(1, 65536)), 1023, 4092, 10230]))
+        step = largest_step(log2n, half, length) + int(rng.integers(-3, 4))
+        if not 1 <= step <= 0xFFFFFFFF:
+            step = int(rng.integers(1, 1 << 32))
+        job = make_job(log2_points=log2n, half=half, code=dict(ca_code(1), length=length), code_step=step)
+        expect = int(replica_fits(log2n, half, length, step))
+        if legality(job) != (expect, expect):
+            mismatches += 1
+            print(f"N {1 << log2n} half {half} length {length} step {step}: {legality(job)}, expected {expect}")
+    check(mismatches == 0, f"{mismatches} random jobs against the replica period rule")
+
+
+def integer_correlation(w, c):
+    """r[n] = sum over p of w[(p + n) mod N] c[p], exactly"""
+    n_points = len(c)
+    twice = np.concatenate([w, w])
+    return np.array([int(np.dot(twice[n:n + n_points], c)) for n in range(n_points)], dtype=np.int64)
+
+
+def alias_table(lib, job, x):
+    """A_0[n] of a one-bin, one-block job at zero Doppler from the model's own steps, with no job check."""
+    n_points = 1 << job["log2_points"]
+    spectrum = np.zeros(2 * n_points, dtype=np.int32)
+    wraps = lib.nen_acq_code_spectrum(ct.byref(c_job(job)), None, ptr(spectrum))
+    w = cpx_array(4 * x)
+    big_w = np.zeros(2 * n_points, dtype=np.int32)
+    lib.nen_acq_dif(job["log2_points"], ptr(w), ptr(big_w))
+    wr, wi = big_w[0::2].astype(np.int64), big_w[1::2].astype(np.int64)
+    cr, ci = spectrum[0::2].astype(np.int64), spectrum[1::2].astype(np.int64)
+    product = cpx_array(((wr * cr + wi * ci + (1 << 16)) >> 17) + 1j * ((wi * cr - wr * ci + (1 << 16)) >> 17))
+    y = np.zeros(2 * n_points, dtype=np.int32)
+    lib.nen_acq_idit(job["log2_points"], ptr(product), ptr(y))
+    yr, yi = y[0::2].astype(np.int64), y[1::2].astype(np.int64)
+    return wraps, (yr * yr + yi * yi).astype(np.uint64).reshape(1, n_points)
+
+
+def check_alias(lib, check, rng):
+    # C/A at 2,048 points per period delayed by 700 points, in noise, over 4,096 points
+    delay = 700
+    period = acq_float.replica(make_job(log2_points=11)).astype(np.int64)
+    signal = 3 * np.roll(np.tile(period, 2), delay)
+    i = np.clip(signal + rng.integers(-4, 5, 4096), -8, 7)
+    q = np.clip(rng.integers(-4, 5, 4096), -8, 7)
+    x = i + 1j * q
+    points = (((q & 15) << 4) | (i & 15)).astype(np.uint8)
+
+    # refused by the model and the float search
+    full = make_job(log2_points=12, code_step=CA_2048)
+    rc, _, _ = c_search(lib, full, points)
+    check(rc == -1, f"model searched the 4,096-point full-mode job: {rc}")
+    try:
+        acq_float.search(full, points)
+        refused = False
+    except ValueError:
+        refused = True
+    check(refused, "float search scored the 4,096-point full-mode job")
+
+    # exact correlation: the replica repeats, so every lag has an equal twin 2,048 lags away
+    c = np.tile(period, 2)
+    power = integer_correlation(4 * i, c) ** 2 + integer_correlation(4 * q, c) ** 2
+    best_lag = int(np.argmax(power))
+    twin = (best_lag + 2048) % 4096
+    check(best_lag == delay, f"integer correlation peak at lag {best_lag}, signal at {delay}")
+    check(np.array_equal(power[:2048], power[2048:]), "integer correlation not periodic in 2,048 lags")
+    print(f"alias: integer correlation best {power[best_lag]} at lag {best_lag}, {power[twin]} at lag {twin}")
+
+    # the model's own steps with the check bypassed find the same tie as best and second peak
+    spectrum_rc, table = alias_table(lib, full, x)
+    check(spectrum_rc == 0, f"code spectrum wraps {spectrum_rc}")
+    r = c_decide(lib, full, table)
+    print(f"alias: model best {r.best} at lag {r.best_phase}, second {r.second} at lag {r.second_phase}")
+    check(np.array_equal(table[0, :2048], table[0, 2048:]), "model table not periodic in 2,048 lags")
+    check((r.best_phase, r.second_valid, r.second_phase) == (best_lag, 1, twin),
+          f"model best lag {r.best_phase}, second lag {r.second_phase}, expected {best_lag} and {twin}")
+    check(r.second == r.best, f"model second {r.second} against best {r.best}")
+
+    # the legal jobs on the same points keep the second peak well below the best
+    for job in (make_job(log2_points=12, half=1, code_step=CA_2048), make_job(log2_points=11, code_step=CA_2048)):
+        rc, r, _ = c_search(lib, job, points)
+        print(f"alias: N {1 << job['log2_points']} half {job['half']}: best {r.best} at lag {r.best_phase}, "
+              f"second {r.second}")
+        check(rc == 0 and r.best_phase == delay and 8 * r.second < r.best,
+              f"N {1 << job['log2_points']} half {job['half']}: best {r.best} lag {r.best_phase}, "
+              f"second {r.second}")
+        f = acq_float.search(job, points)
+        check(f["best_phase"] == delay and 8 * f["second"] < f["best"],
+              f"float N {1 << job['log2_points']} half {job['half']}: best lag {f['best_phase']}")
 
 
 def main():
@@ -535,6 +671,8 @@ def main():
     check_replica(lib, check, rng)
     check_decision(lib, check, rng)
     check_legal(lib, check)
+    check_replica_period(lib, check, rng)
+    check_alias(lib, check, rng)
     check_search(lib, gen, check)
     print(f"checks {check.checks}, failures {check.failures}")
     if check.failures == 0 and check.checks > 0:
