@@ -116,6 +116,7 @@ module nen_acq_regs
   // LEGALITY
   logic [2*AcqSumCountWidth-1:0] sums;
   logic [2*AcqSumCountWidth+AcqMaxLog2-1:0] stage_points;
+  logic replica_too_long;
   logic legal;
 
   assign sums = (2 * AcqSumCountWidth)'(stage_q.coherent) * stage_q.noncoherent;
@@ -133,7 +134,41 @@ module nen_acq_regs
     if (stage_q.code_step == '0) legal = 1'b0;
     if (stage_q.bin_count == '0 || stage_q.bin_count > 7'(AcqMaxBins)) legal = 1'b0;
     if (32'(stage_points) > MaxPoints) legal = 1'b0;
+    if (replica_too_long) legal = 1'b0;
   end
+
+  // REPLICA SPAN
+  // With L = 2^k, (L - 1) code_step >= length 2^32 is the same test as code_step 2^k >= {length,
+  // code_step}, so a shift and a compare replace the multiply.
+  // The result trails the staging registers by two cycles. The slave serves one transaction at a
+  // time, so a push executes at least four cycles after the last staging write and never sees a
+  // stale result.
+  localparam int unsigned SpanWidth = CodeChipWidth + AcqPhaseWidth;
+
+  logic [AcqLog2Width-1:0] span_log2;
+  logic [SpanWidth-1:0] span_q;
+  logic span_above_q;
+  logic span_equal_q;
+  logic span_low_reached_q;
+
+  assign span_log2 = stage_q.log2_points - AcqLog2Width'(stage_q.half);
+
+  // reset to the all-zero staged job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_q <= '0;
+      span_above_q <= 1'b0;
+      span_equal_q <= 1'b1;
+      span_low_reached_q <= 1'b1;
+    end else begin
+      span_q <= SpanWidth'(stage_q.code_step) << span_log2;
+      span_above_q <= span_q[SpanWidth-1:AcqPhaseWidth] > stage_q.code.length;
+      span_equal_q <= span_q[SpanWidth-1:AcqPhaseWidth] == stage_q.code.length;
+      span_low_reached_q <= span_q[AcqPhaseWidth-1:0] >= stage_q.code_step;
+    end
+  end
+
+  assign replica_too_long = span_above_q || (span_equal_q && span_low_reached_q);
 
   // ==========================================================================
   // QUEUE
@@ -368,6 +403,32 @@ module nen_acq_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_valid_o |-> job_o.job.bin_count != '0 && job_o.job.coherent != '0 &&
       job_o.job.noncoherent != '0 && job_o.job.capture != 2'd3);
+
+  // the span rule as written, with the multiply
+  function automatic bit span_refused(logic [AcqLog2Width-1:0] log2_points, logic half,
+                                      logic [AcqPhaseWidth-1:0] code_step,
+                                      logic [CodeChipWidth-1:0] length);
+    longint unsigned lags = longint'(1) << (int'(log2_points) - int'(half));
+    return (lags - 1) * longint'(code_step) >= (longint'(length) << AcqPhaseWidth);
+  endfunction
+
+  logic push_request;
+  logic stage_span_refused;
+
+  assign push_request = req_valid && req_write && !req_illegal && req_addr == RegPush;
+  assign stage_span_refused = span_refused(
+      stage_q.log2_points, stage_q.half, stage_q.code_step, stage_q.code.length
+  );
+
+  ReplicaCheckSettled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_request && stage_q.log2_points >= 4'(AcqMinLog2) |->
+      replica_too_long == stage_span_refused);
+
+  QueuedReplicaInPeriod :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> !span_refused(
+      job_o.job.log2_points, job_o.job.half, job_o.job.code_step, job_o.job.code.length
+  ));
 
   ReuseNeverReset :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
