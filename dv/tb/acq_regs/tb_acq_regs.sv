@@ -166,6 +166,11 @@ module tb_acq_regs;
     check(q == 0 && r == 0, $sformatf("refused push (%s) changed the queue", what));
   endtask
 
+  // largest code step whose replica of lags points stays within one period of length chips
+  function automatic logic [31:0] span_limit(int unsigned lags, int unsigned length);
+    return 32'(((longint'(length) << 32) - 1) / longint'(lags - 1));
+  endfunction
+
   task automatic refused_with(string name, logic [31:0] value, string what);
     wr(reg_at(name), value);
     refused(what);
@@ -257,11 +262,12 @@ module tb_acq_regs;
     wr(reg_at("CODE_LENGTH"), acq_code_length(1023, 0, 0));
     refused_with("START_CHIP", 1023, "start chip at the length");
     wr(reg_at("START_CHIP"), 1022);
-    // the largest legal products
+    // the largest legal products, and a replica one step past a period
     wr(reg_at("JOB_CTRL"), acq_job_ctrl(9, 0, 0, 0, 13, 4, 1, 3));
     wr(reg_at("RESAMPLE_STEP"), 32'h0001_0000);
-    wr(reg_at("CODE_STEP"), 32'hffff_ffff);
     wr(reg_at("SEARCH"), acq_search(64, 1));
+    refused_with("CODE_STEP", span_limit(8192, 1023) + 1, "replica past one period");
+    wr(reg_at("CODE_STEP"), span_limit(8192, 1023));
 
     // FULL QUEUE
     // Jobs on a block that is never published wait, so the first runs and the next four fill the queue.

@@ -25,6 +25,10 @@ PERIOD = acq_ref.lfsr_period(PRN3["g1_fb"], PRN3["g1_out"], PRN3["g1_init"], PRN
 SAMPLE_RATE = 4.096e6  # ring samples per second of this synthetic band
 POINT_RATE = 2.048e6
 MEMORY_BASE = 100
+# memory code of a Galileo E1 length: PRN 3, then chips drawn at random, so a quarter of the replica meets the signal
+MEMORY_LENGTH = 4092
+MEMORY_CHIPS = PERIOD + np.random.default_rng(MEMORY_LENGTH).integers(0, 2, MEMORY_LENGTH - 1023).tolist()
+FULL_STEP = 1023 << 19  # one code period per 8,192-point block
 FULL_BLOCK = 130
 FULL_POINTS = 32768
 SECOND_BLOCK = 201  # first block of the second-peak patterns, four blocks per capture
@@ -63,10 +67,9 @@ def make_samples(rng):
     i = np.clip(np.round(x.real), -8, 7).astype(np.int64)
     q = np.clip(np.round(x.imag), -8, 7).astype(np.int64)
 
-    # full scale from FULL_BLOCK on: every 8,192-point block is the replica at one chip per point, times 7
+    # full scale from FULL_BLOCK on: every 8,192-point block is the replica of one code period, times 7
     p = (np.arange(FULL_POINTS + 1) - 1) % 8192
-    chips = np.array(PERIOD)[np.maximum(p - 1, 0) % 1023]
-    full = 7 * (1 - 2 * chips)
+    full = 7 * acq_ref.replica(PERIOD, 0, FULL_STEP, 8192, 0)[p]
     first = FULL_BLOCK * 512
     i[first:first + FULL_POINTS + 1] = full
     q[first:first + FULL_POINTS + 1] = full
@@ -104,7 +107,8 @@ def job_writes(j):
             (j["coherent"] << 16) | (j["noncoherent"] << 22) | (j["shift"] << 28))
     g1_taps = PRN3["g1_fb"] | (PRN3["g1_out"] << 16)
     g2_taps = PRN3["g2_fb"] | (PRN3["g2_out"] << 16)
-    length = PRN3["length"] | (MEMORY_BASE << 16) | (j["memory"] << 31)
+    chips = MEMORY_LENGTH if j["memory"] else PRN3["length"]
+    length = chips | (MEMORY_BASE << 16) | (j["memory"] << 31)
     regs = [(0x000, ctrl), (0x004, j["block"] & acq_ref.MASK32), (0x008, j["block"] >> 32),
             (0x00C, j["mix_step"]), (0x010, j["resample_step"]), (0x014, j["code_step"]),
             (0x018, j["doppler_start"] & acq_ref.MASK32), (0x01C, j["doppler_step"] & acq_ref.MASK32),
@@ -114,19 +118,23 @@ def job_writes(j):
     return [f"w {a:x} {d & acq_ref.MASK32:x}" for a, d in regs]
 
 
+def code_of(j):
+    return MEMORY_CHIPS if j["memory"] else PERIOD
+
+
 def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(2024)
     samples = make_samples(rng)
     (BUILD / "samples.hex").write_text("\n".join(f"{v:02x}" for v in samples) + "\n")
 
-    # memory code: PRN 3 chips, chip c in bit c mod 64 of word base + c / 64
+    # memory code, chip c in bit c mod 64 of word base + c / 64
     code_lines = []
-    for w in range(16):
+    for w in range((MEMORY_LENGTH + 63) // 64):
         word = 0
         for b in range(64):
             c = 64 * w + b
-            if c < 1023 and PERIOD[c]:
+            if c < MEMORY_LENGTH and MEMORY_CHIPS[c]:
                 word |= 1 << b
         code_lines.append(f"code {MEMORY_BASE + w:x} {word:x}")
 
@@ -141,12 +149,12 @@ def main():
         5: job(5, capture=1, log2=10, bins=1, shift=0, resample_step=0x9000_0000,
                mix_step=(-step32(0.01)) & acq_ref.MASK32),
         6: job(6, capture=0, block=10, bins=4),
-        7: job(7, capture=0, block=105, log2=13, coherent=2, noncoherent=2, bins=2),
+        7: job(7, capture=0, block=105, log2=11, coherent=4, noncoherent=4, bins=2),
         8: job(8, capture=2, log2=10, bins=1),
         9: job(9, band=1, capture=0, block=50, bins=1),
         10: job(10, capture=0, block=FULL_BLOCK, log2=13, coherent=4, bins=1, shift=0, mix_step=0,
-                resample_step=0xFFFF_FFFF, code_step=0xFFFF_FFFF, doppler_start=0, doppler_step=0),
-        11: job(11, log2=13, noncoherent=4, bins=2, code_step=0xFFFF_FFFF, doppler_start=0,
+                resample_step=0xFFFF_FFFF, code_step=FULL_STEP, doppler_start=0, doppler_step=0),
+        11: job(11, log2=13, noncoherent=4, bins=2, code_step=FULL_STEP, doppler_start=0,
                 doppler_step=step32(1 / 8192)),
     }
 
@@ -191,7 +199,7 @@ def main():
     pi, pq, _ = acq_ref.capture(samples[2 * 512:], jobs[1]["mix_step"], jobs[1]["resample_step"], 3, t1)
     for t in (1, 2, 3, 4):
         j = jobs[t]
-        result = acq_ref.search(pi, pq, j, PERIOD)
+        result = acq_ref.search(pi, pq, j, code_of(j))
         captured = 1 if t == 1 else 0
         expected += [(t, r) for r in acq_ref.records(j, 0, flags_ok, 1024, captured, t1 if t == 1 else 0,
                                                       result)]

@@ -221,7 +221,6 @@
     $display("case: full-scale 8,192-point jobs, all coherent and all non-coherent");
     j = ca_job(20, 9, 13);
     j.capture = 0;
-    j.code_step = 32'h2000_0000;
     j.resample_step = 32'h8000_0000;
     j.requant_shift = 3;
     j.coherent = 4;
@@ -582,6 +581,7 @@
     j.coherent = 2;
     j.noncoherent = 3;
     j.log2_points = 13;
+    j.code_step = ca_job(0, 2, 13).code_step;
     stage_job(j);
     reg_write(RegPush, 32'h1, RespSlverr);
     j = ca_job(98, 2, 10);
