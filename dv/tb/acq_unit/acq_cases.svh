@@ -608,6 +608,121 @@
   endtask
 
   // ==========================================================================
+  // REPLICA SPAN
+  // ==========================================================================
+
+  // the span rule, computed here apart from the unit and the model
+  function automatic bit span_legal(acq_job_t j);
+    longint lags = longint'(1) << (j.log2_points - j.half);
+    return (lags - 1) * longint'(j.code_step) < (longint'(j.length) << 32);
+  endfunction
+
+  // largest step whose valid points stay within one period
+  function automatic int unsigned span_step_limit(acq_job_t j);
+    longint lags = longint'(1) << (j.log2_points - j.half);
+    return int'(((longint'(j.length) << 32) - 1) / (lags - 1));
+  endfunction
+
+  function automatic longint last_chip(acq_job_t j);
+    longint lags = longint'(1) << (j.log2_points - j.half);
+    return ((lags - 1) * longint'(j.code_step)) >> 32;
+  endfunction
+
+  // The job is staged with a step on the other side of the limit, and its own step is written just before the
+  // push, so a check that trailed the staging registers would answer the push wrongly.
+  task automatic span_push(string name, acq_job_t j, bit built_legal, int unsigned other_step);
+    acq_job_t staged = j;
+    bit       legal = span_legal(j);
+    string    outcome = legal ? "accepted" : "refused";
+    int       q;
+    bit       r;
+    int       p;
+    int       t;
+    check(legal == built_legal, $sformatf("%s: %s by the span rule, built for the other outcome", name, outcome));
+    model_job(j);
+    check(nen_acq_dpi_job_legal() == int'(legal), $sformatf("model: %s not %s", name, outcome));
+    staged.code_step = other_step;
+    stage_job(staged);
+    if (legal) expect_job(j, StatusDone, 1'b0, 0);
+    u_host.delay_max = 0;
+    reg_write(RegCodeStep, j.code_step);
+    reg_write(RegPush, 32'h1, legal ? RespOkay : RespSlverr);
+    u_host.delay_max = 3;
+    if (!legal) begin
+      read_status(q, r, p, t);
+      check(q == 0 && !r, $sformatf("%s: STATUS queued %0d running %0d after the refused push", name, q, r));
+    end
+    $display("  %s: last chip %0d, length %0d, %s", name, last_chip(j), j.length, outcome);
+  endtask
+
+  // A code at half a block per period repeats within a full-mode block and is refused, and fits in half mode. Then
+  // the largest legal step and the next one in both modes, the accepted jobs reusing the half-mode capture.
+  task automatic case_replica_span();
+    int          log2_n = Small ? 10 : 12;
+    acq_job_t    ca;
+    acq_job_t    j;
+    int unsigned full_limit;
+    int unsigned half_limit;
+    $display("case: replica span of one code period");
+    start_band(0, SourceGenerator, "--seed 91 --ca prn=17,cn0=50,dopp=-1500,code=600.5", 1400, 600);
+    wait_published(0, 1401);
+
+    ca = with_doppler(ca_job(100, 17, log2_n - 1), -2000.0, 500.0, 3);
+    ca.log2_points = log2_n;
+
+    // A 32-bit step cannot put 1,023 chips in 512 points, so at 1,024 points the C/A generator is cut to 255 chips.
+    if (Small) begin
+      ca.length = 255;
+      ca.code_step = 255 << 23;
+    end
+    j = ca;
+    full_limit = span_step_limit(j);
+    j.code_step = full_limit;
+    check(last_chip(j) == longint'(j.length) - 1, "the largest full-mode step does not end on the last chip");
+    j.half = 1;
+    half_limit = span_step_limit(j);
+    j.code_step = half_limit;
+    check(last_chip(j) == longint'(j.length) - 1, "the largest half-mode step does not end on the last chip");
+    check(full_limit < ca.code_step && ca.code_step <= half_limit,
+          "a code at half a block per period is not between the two limits");
+
+    // refused while the unit is idle
+    span_push("half a block per period, full mode", ca, 1'b0, full_limit);
+    if (!Small) begin
+      j = with_doppler(ca_job(101, 17, 11), -2000.0, 500.0, 3);
+      j.log2_points = 13;
+      span_push("C/A, 8,192 points, full mode", j, 1'b0, span_step_limit(j));
+    end
+    j = ca;
+    j.tag = 102;
+    j.capture = 2;
+    j.code_step = full_limit + 1;
+    span_push("next step, full mode", j, 1'b0, full_limit);
+    j.tag = 103;
+    j.half = 1;
+    j.code_step = half_limit + 1;
+    span_push("next step, half mode", j, 1'b0, half_limit);
+
+    // accepted, searched on one capture
+    j = ca;
+    j.tag = 104;
+    j.capture = 1;
+    j.half = 1;
+    span_push("half a block per period, half mode", j, 1'b1, half_limit + 1);
+    j.tag = 105;
+    j.capture = 2;
+    j.code_step = half_limit;
+    span_push("largest step, half mode", j, 1'b1, half_limit + 1);
+    j.tag = 106;
+    j.half = 0;
+    j.code_step = full_limit;
+    span_push("largest step, full mode", j, 1'b1, full_limit + 1);
+    finish_jobs();
+    publishing[0] = 1'b0;
+    reg_write(RegIrqStatus, 32'h3);
+  endtask
+
+  // ==========================================================================
   // CORE RESET IN MID-JOB
   // ==========================================================================
 

@@ -468,19 +468,23 @@ module tb_acq_unit #(
     for (int k = 0; k < 15; k++) reg_write(offset[k], value[k]);
   endtask
 
-  // Stage and push a job whose outcome the test expects; the record check follows in push order.
-  task automatic push_job(acq_job_t j, int status = StatusDone, bit start_known = 1'b0, longint start = 0);
-    expect_t e;
-    model_job(j);
-    check(nen_acq_dpi_job_legal() == 1, $sformatf("tag %0d: test pushes an illegal job", j.tag));
-    stage_job(j);
-    e = '{default: 0};
+  // The records of a job about to be pushed, checked in push order
+  function automatic void expect_job(acq_job_t j, int status, bit start_known, longint start);
+    expect_t e = '{default: 0};
     e.job = j;
     e.status = status;
     e.start_known = start_known || j.capture == 0;
     e.start_block = (j.capture == 0) ? longint'(j.block) : start;
     e.published_at_push = published_valid[j.band] ? longint'(published_block[j.band]) : -1;
     pending.push_back(e);
+  endfunction
+
+  // Stage and push a job whose outcome the test expects.
+  task automatic push_job(acq_job_t j, int status = StatusDone, bit start_known = 1'b0, longint start = 0);
+    model_job(j);
+    check(nen_acq_dpi_job_legal() == 1, $sformatf("tag %0d: test pushes an illegal job", j.tag));
+    stage_job(j);
+    expect_job(j, status, start_known, start);
     reg_write(RegPush, 32'h1);
   endtask
 
@@ -566,6 +570,7 @@ module tb_acq_unit #(
       case_small_sizes();
       case_small_full_scale();
       case_second_peak();
+      case_replica_span();
     end else begin
       string only = "";
       void'($value$plusargs("case=%s", only));
@@ -578,6 +583,7 @@ module tb_acq_unit #(
       if (only == "" || only == "late") case_late();
       if (only == "" || only == "band_reset") case_band_reset();
       if (only == "" || only == "queue_full") case_queue_full();
+      if (only == "" || only == "replica_span") case_replica_span();
       if (only == "" || only == "reset") case_reset_mid_job();
     end
 
