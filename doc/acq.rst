@@ -175,7 +175,7 @@ run one at a time in push order. A push into a full queue, or of an illegal job,
    * - ``code_step``
      - 32
      - chips per point, 2^-32
-     - 1 to 2^32 - 1
+     - 1 to 2^32 - 1, replica within one period (below)
    * - ``doppler_start``
      - 32 signed
      - first bin, 2^-32 cycle per point
@@ -197,6 +197,18 @@ A job is also illegal if T = Ncoh * Nnc * N exceeds ``CFG.snapshot_samples``. Th
 snapshot of 32,768 points at ``NEN_CFG_DEFAULT``, and 1,024 and 4,096 at ``NEN_CFG_SMALL``, where a 2,048-point job
 gets SLVERR like any other illegal job. The secondary code and the subcarrier fields of ``code`` have no register
 and are zero, and the replica ignores them anyway.
+
+A job is also illegal if its replica covers more than one period of the primary code:
+
+.. code-block:: text
+
+   (L - 1) * code_step >= length * 2^32     illegal, with L = N in full mode and L = N / 2 in half mode
+
+The valid points p < L then use at most the chips start_chip to start_chip + length - 1 (section Code spectrum and
+product), which is one period. We refuse a longer replica because it repeats within the block, so the correlation
+holds a copy of the best peak one code period away and the second peak no longer measures the noise floor. For
+example, C/A at 2,048 points per period (``code_step`` 0x7FE0_0000) is legal at N = 2,048, and at N = 4,096 only in
+half mode.
 
 Register map
 ------------
@@ -365,7 +377,8 @@ The replica c[p], p = 0 to N - 1, is the primary code started at chip ``start_ch
    q_p  = floor(p code_step / 2^32)          32-bit phase from 0, its carry advances one chip
    c[p] = +1 if chip (start_chip + q_p) is 0, else -1;   c[p] = 0 for p >= N/2 in half mode
 
-The chip sequence continues across period ends as the code generation chapter defines it. ``nen_acq_replica`` asks
+A legal replica crosses at most one period end (section Jobs), where the chip sequence continues as the code
+generation chapter defines it. ``nen_acq_replica`` asks
 ``nen_code`` for windows of up to 192 chips, starting from the generator state at the period start (initial
 register values, counts and chip index zero) with the secondary code and the subcarrier off. It first discards
 ``start_chip`` chips in windows, then requests the next window of 192 chips as soon as the previous one is
@@ -708,23 +721,34 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
      - Result
    * - ``acq_regs``
      - Every register of ``sw/nen_acq_regs.h`` against ``nen_acq``: reset value, access type, writable bits, the
-       field macros, an address scan for SLVERR, the window base, misaligned and partial accesses. Fifteen illegal
-       jobs refused with the queue unchanged, a full queue refused, a band reset of the other band and of the
-       jobs' own band (running and four queued jobs end BandReset in order), interrupts and their clearing, a reuse
-       job with no snapshot, and a core reset in mid-job with a read in the first cycle after it.
-     - passes, 579 checks
+       field macros, an address scan for SLVERR, the window base, misaligned and partial accesses. Sixteen illegal
+       jobs refused with the queue unchanged (one with a code step one above the replica limit at N = 8,192), a
+       full queue refused, a band reset of the other band and of the jobs' own band (running and four queued jobs
+       end BandReset in order), interrupts and their clearing, a reuse job with no snapshot, and a core reset in
+       mid-job with a read in the first cycle after it.
+     - passes, 691 checks
    * - ``acq_search``
      - Eleven jobs on a synthetic C/A signal in noise, every record compared bit for bit: the target case captured
-       through a ring port model with mixing and resampling; reuse jobs at N = 1,024 (2 x 2 sums), 4,096 in half
-       mode with start chip 700, and 8,192 with two coherent blocks on a memory code read through a code RAM model;
-       a capture of the next block with a negative mix step; a late capture; a band reset of a running capture
+       through a ring port model with mixing and resampling; reuse jobs at N = 1,024 (2 x 2 sums), 4,096 in half mode
+       with start chip 700, and 8,192 with two coherent blocks on a 4,092-chip memory code read through a code RAM
+       model; a capture of the next block with a negative mix step; a late capture; a band reset of a running capture
        and of a waiting one; a reuse job after the band reset (NoSnapshot); a full-scale capture of 32,768 points
-       searched at N = 8,192 all coherent (peak 0.87 x 2^37) and all non-coherent. Ten more jobs of 1,024 points
-       on three bins place the second peak of the best bin: far from the peak, three lags away with a larger value
-       two lags away, across the wrap from both ends, in half mode where only a wrapped distance would exclude it,
-       below all four neighbours of the peak, on tied values, and on an all-zero snapshot in both modes. Random
-       ready on the record port and the code RAM.
+       searched at N = 8,192 all coherent (peak 0.875 x 2^37) and all non-coherent. Ten more jobs of 1,024 points on
+       three bins place the second peak of the best bin: far from the peak, three lags away with a larger value two
+       lags away, across the wrap from both ends, in half mode where only a wrapped distance would exclude it, below
+       all four neighbours of the peak, on tied values, and on an all-zero snapshot in both modes. Random ready on the
+       record port and the code RAM.
      - passes, 44 records of 21 jobs. Target case 848,371 search cycles.
+   * - ``acq_unit``
+     - Every FFT size on both bands, the target case and its search cycles, full-scale 8,192-point jobs, the
+       second-peak jobs, a windowed 10,230-chip memory code, two captures of one block, band resets, a full queue,
+       illegal jobs and a core reset in mid-job, every record bit for bit against the C model. The replica limit
+       is pushed from both sides with the unit idle. C/A at 2,048 points per period is refused at N = 4,096 and
+       8,192 in full mode, and so is the step one above the limit at N = 4,096 in full and half mode. The same C/A
+       job in half mode and the largest legal step in both modes are accepted and searched. The outcome expected
+       is the rule computed in the bench, and the C model must agree with it. Each push follows a write of
+       ``code_step`` from the other side of the limit with no host delay.
+     - passes, 483 checks, 79 records of 41 jobs
    * - ``acq_trials``
      - The first 10 trials of ``make acq-trials`` (below).
      - passes, 10 of 10 agree
@@ -734,9 +758,10 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        unchanged, each refused by the C model at the reduced limits and accepted at the default ones. Then
        1,024-point capture jobs on both bands up to the whole 4,096-point snapshot, a reuse in half mode with start
        chip 700, a reuse longer than the last snapshot (NoSnapshot), full-scale jobs summed all coherently and all
-       non-coherently, and the ten second-peak jobs of ``acq_unit``. Every record is compared bit for bit with the C
-       model.
-     - passes, 190 checks, 32 records of 16 jobs
+       non-coherently, the ten second-peak jobs of ``acq_unit``, and its replica-limit jobs at N = 1,024 on the C/A
+       generator cut to 255 chips, because a 32-bit step cannot put 1,023 chips in 512 points. Every record is
+       compared bit for bit with the C model.
+     - passes, 228 checks, 38 records of 19 jobs
 
 Decision agreement
 ------------------

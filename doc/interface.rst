@@ -499,10 +499,12 @@ Acquisition
 -----------
 
 The acquisition block queues up to four jobs behind the running one and runs them in push order. A push into a full
-queue, or of an illegal job, answers SLVERR and changes nothing. Each job writes its bin records and then its result
-record, which carries the sample index actually captured. The acquisition chapter defines the jobs, the legality
-rules, the capture and search, the records, and the outcomes of a late capture (the named block has left the ring),
-a band reset and a reuse job without a snapshot.
+queue, or of an illegal job, answers SLVERR and changes nothing. A job whose code replica covers more than one period
+of its primary code is illegal, because its correlation would repeat the best peak. A push is answered with the timing
+of any other register write and is judged on every staging write answered before it. Each job writes its bin records
+and then its result record, which carries the sample index actually captured. The acquisition chapter defines the
+jobs, the legality rules, the capture and search, the records, and the outcomes of a late capture (the named block has
+left the ring), a band reset and a reuse job without a snapshot.
 
 Requests that meet
 ------------------
