@@ -415,7 +415,8 @@ Unit tests
        against the C model for every FFT size, coherent and non-coherent mixes, the all-coherent full-scale
        8,192-point job (P5, R8), a windowed L5-length memory code in half mode (R13), two captures queued on one
        block (R10), band reset during a waiting and a running capture (P3), a full job queue, gap and blanked flags,
-       reset in mid-job with an access in the first cycle after it, and the target case's search cycles (R7).
+       jobs at the one-period limit of the replica in full and half mode, reset in mid-job with an access in the
+       first cycle after it, and the target case's search cycles (R7).
    * - ``acq_small``
      - The ``acq_unit`` bench with the unit built at ``NEN_CFG_SMALL`` (1,024-point transforms, 4,096-sample
        snapshot): 1,024-point jobs on both bands, half-mode reuse, a reuse past the last snapshot, full-scale and

@@ -191,7 +191,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `make gate-track` has not run, after two attempts. The reduced `nen_top` netlist had 908,102 cells, mostly the acquisition unit, and its Verilator build held 9.6 GB for 96 minutes without finishing. A netlist flattened by Yosys was estimated from a sample at about 17 GB in Verilator, beyond the machine. The acquisition unit now shrinks at `NEN_CFG_SMALL`, but only by about 78,000 cells, so the netlist has not been compared with the RTL on the 50ms scenario. `make gate-reset` passes on that netlist, which was synthesized from sources before the code RAM's falling-edge stage, the reserved mode fix, the RAM wrappers' stage and the acquisition sizes, and was not synthesized again. `make gate-rtl` passed on the earlier sources too and was not run again.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
-- In full mode, when the replica repeats inside the block (a C/A job at 4,096 or 8,192 points with a code step of exactly 1,023/2,048 chip per point), the correlation repeats exactly and the second peak equals the best.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The `top_lock` bit-sync run of `make top-lock-long` was made on the sources before the lane's start hold change.
 - `make top-acq` (the acquisition target job at the top level) has not been run to its end on the current scenario. An earlier build run with `+acq_target` gave the target job bit-exact at 848,371 search cycles before stopping on a bench error in a later job, since fixed. The target is met on the unit bench (`make test T=acq_unit`).
