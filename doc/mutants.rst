@@ -137,8 +137,8 @@ Faults
    "m012","fe","rtl/fe/nen_fe_notch.sv","360","if (process_q[3]) begin","if (process_q[3 + 1]) begin","fe_dsp"
    "m013","fe","rtl/fe/nen_fe_requant.sv","83","sample_q   <= zero_q ? '0 : '{q: round_saturate(scaled_q[1]), i: round_saturate(scaled_q[0])};","sample_q   <= zero_q ? '1 : '{q: round_saturate(scaled_q[1]), i: round_saturate(scaled_q[0])};","fe_dsp"
    "m014","fe","rtl/fe/nen_fe_seq.sv","118","if (!issue) state_q <= restart ? StateDrain : StateFill;","if (issue) state_q <= restart ? StateDrain : StateFill;","fe_reset"
-   "m015","lane","rtl/lane/nen_chctx.sv","379","assign final_take = final_valid_i && wb_final_ready;","assign final_take = final_valid_i || wb_final_ready;","lane"
-   "m016","lane","rtl/lane/nen_chctx.sv","639","end else if (close_alive && wb_close.wait_update) begin","end else if (close_alive || wb_close.wait_update) begin","lane"
+   "m015","lane","rtl/lane/nen_chctx.sv","380","assign final_take = final_valid_i && wb_final_ready;","assign final_take = final_valid_i || wb_final_ready;","lane"
+   "m016","lane","rtl/lane/nen_chctx.sv","670","end else if (close_alive && wb_close.wait_update) begin","end else if (close_alive || wb_close.wait_update) begin","lane"
    "m017","lane","rtl/lane/nen_chctx_status.sv","60","stage_count_q <= '0;","stage_count_q <= '1;","lane"
    "m018","lane","rtl/lane/nen_chctx_wb.sv","165","work_q.state.count   <= work_q.state.count - WindowCountWidth'(drop);","work_q.state.count   <= work_q.state.count + WindowCountWidth'(drop);","lane"
    "m019","lane","rtl/lane/nen_corr.sv","157","assign code_clamped = code_sum_q[StepSumWidth-1] ? '0 :","assign code_clamped = code_sum_q[StepSumWidth-1] ? '1 :","lane"
