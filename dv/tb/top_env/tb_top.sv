@@ -31,7 +31,8 @@ module tb_top;
     ScenarioLock,
     ScenarioFe,
     ScenarioRegsMap,
-    ScenarioCodes
+    ScenarioCodes,
+    ScenarioHold
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -61,6 +62,7 @@ module tb_top;
       "fe": scenario = ScenarioFe;
       "regs_map": scenario = ScenarioRegsMap;
       "codes": scenario = ScenarioCodes;
+      "hold": scenario = ScenarioHold;
       default:
       $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map or codes)",
              name);
@@ -116,5 +118,6 @@ module tb_top;
   `include "top_fe.svh"
   `include "regs_map.svh"
   `include "top_codes.svh"
+  `include "top_hold.svh"
 
 endmodule

@@ -13,6 +13,7 @@
 +incdir+dv/tb/top_fe
 +incdir+dv/tb/regs_map
 +incdir+dv/tb/top_codes
++incdir+dv/tb/top_hold
 -f rtl/nen_top.f
 -f dv/model/nen_model.f
 dv/model/nen_model_time.c
@@ -36,6 +37,7 @@ dv/common/nen_code_ram_model.sv
 dv/tb/regs_map/regs_chan_check.sv
 dv/tb/regs_map/regs_block_check.sv
 dv/tb/top_r1/nen_top_lane_probe.sv
+dv/tb/top_hold/nen_top_hold_probe.sv
 dv/tb/top_env/tb_top.sv
 -f dv/cover/cover.f
 dv/cover/nen_top_coverage.vlt
