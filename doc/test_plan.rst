@@ -484,6 +484,20 @@ Unit tests
        phases exact, fills only inside the burst), a band-1 reset with epoch 4 open (band 1 lost in epochs 4 to 7
        while band 0 completes, back after the next commit), a schedule cut, and a scalar to vector switch of channel
        13 through the command registers between epochs 2 and 3.
+   * - ``top_hold``
+     - Scenario ``+scenario=hold`` of the shared top-level bench, the failing order of A9 at the top level. Band 1
+       stays in reset while band 0 runs, so lane 3 takes epoch 0 of a first schedule at once and keeps it open for
+       channels 36 and 37. A second epoch commit cuts that epoch, whose set leaves 54 free records in the 8 KB
+       measurement ring, and the first epoch of the new schedule waits at lane 3's port behind the open one. A start
+       of channel 38 on lane 3 must be granted within the 97 cycles of the lane chapter while that epoch still waits,
+       measured at the lane's ports from its handshake of the start to that of a commit of channel 47 behind it.
+       Band 1 then runs. The first set of the new schedule finds no room and must be dropped whole and counted, the
+       host reads the ring, and the next two sets must be written. The cut set and both later sets are compared
+       bit-exact against the C epoch and lane models (entry times within 400 cycles of the capture of their sample),
+       every dump record of the six channels against the lane and loop models, the first dump of channel 38 among
+       them, and both bands must end with no sample dropped, no gap and no ring overrun. In its last run the start
+       was granted within 17 cycles while the epoch waited 61,731 cycles at the port, and the test passed with 1,036
+       checks and 29 dump records in about a minute of simulation (``make test T=top_hold``).
    * - ``top_codes``
      - Scenario ``+scenario=codes`` of the shared top-level bench. Seven channels tracked closed-loop for 2.4 ms on
        signals from the IF generator whose codes are loaded by software: on band 0 (+100 ppm) an E1-C-like BOC(1,1)
@@ -546,6 +560,9 @@ delays than its old bench did.
    * - ``top_fe``
      - ``+scenario=fe``
      - ``dv/tb/top_fe/top_fe.svh``
+   * - ``top_hold``
+     - ``+scenario=hold``
+     - ``dv/tb/top_hold/top_hold.svh``
 
 Formal and mutants
 ------------------
