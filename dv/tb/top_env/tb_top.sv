@@ -32,7 +32,8 @@ module tb_top;
     ScenarioFe,
     ScenarioRegsMap,
     ScenarioCodes,
-    ScenarioHold
+    ScenarioHold,
+    ScenarioGate
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -63,8 +64,9 @@ module tb_top;
       "regs_map": scenario = ScenarioRegsMap;
       "codes": scenario = ScenarioCodes;
       "hold": scenario = ScenarioHold;
+      "gate": scenario = ScenarioGate;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map or codes)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold or gate)",
              name);
     endcase
   end
@@ -119,5 +121,6 @@ module tb_top;
   `include "regs_map.svh"
   `include "top_codes.svh"
   `include "top_hold.svh"
+  `include "top_gate.svh"
 
 endmodule

@@ -14,6 +14,7 @@
 +incdir+dv/tb/regs_map
 +incdir+dv/tb/top_codes
 +incdir+dv/tb/top_hold
++incdir+dv/tb/top_gate
 -f rtl/nen_top.f
 -f dv/model/nen_model.f
 dv/model/nen_model_time.c
