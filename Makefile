@@ -234,13 +234,14 @@ pnr: check-flow
 
 # GATE LEVEL
 # The top at NEN_CFG_SMALL is synthesized by the flow above into its own folder. Its netlist, with
-# the PDK's cell models from FLOW_HOME and the macro models of rtl/common/sim, runs the 50ms
-# scenario of the shared top-level bench in Verilator (GATE_MS milliseconds), and Icarus checks
-# that it leaves reset from X with every control output known. Outside CI.
+# the PDK's cell models from FLOW_HOME and the macro models of rtl/common/sim, runs a scenario of
+# the shared top-level bench in Verilator (GATE_SCENARIO, GATE_MS milliseconds for the 50ms one),
+# and Icarus checks that it leaves reset from X with every control output known. Outside CI.
 GATE_DIR = $(abspath $(BUILD))/gate
 GATE_SYN = $(GATE_DIR)/syn
 GATE_NETLIST = $(GATE_SYN)/flow/results/asap7/nen_top/base/1_2_yosys.v
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_SCENARIO ?= gate
 GATE_MS ?= 2
 
 .PHONY: gate gate-netlist gate-track gate-reset gate-rtl
@@ -267,7 +268,7 @@ gate-track: gate-netlist
 	@dv/run_tests.sh build tb_top $(GATE_DIR)/top.f $(GATE_DIR)/track --top-module tb_top \
 	  -Wno-lint -Wno-style -Wno-SPECIFYIGN > $(GATE_DIR)/track.build.log 2>&1 || \
 	  { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
-	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=50ms \
+	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=$(GATE_SCENARIO) \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/track.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/track.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/track.log
 
@@ -277,7 +278,7 @@ gate-rtl:
 	@{ cat dv/tb/top_env/top.f; echo "+define+NEN_GATE"; } > $(GATE_DIR)/rtl.f
 	@dv/run_tests.sh build tb_top $(GATE_DIR)/rtl.f $(GATE_DIR)/rtl --top-module tb_top \
 	  > $(GATE_DIR)/rtl.build.log 2>&1 || { tail -n 20 $(GATE_DIR)/rtl.build.log; exit 1; }
-	@$(GATE_DIR)/rtl/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=50ms \
+	@$(GATE_DIR)/rtl/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=$(GATE_SCENARIO) \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/rtl.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/rtl.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/rtl.log
 

@@ -976,10 +976,11 @@ shared top-level bench takes it unchanged. The bench is built with ``NEN_GATE`` 
 to ``NEN_CFG_SMALL``. The PDK's cell models (``*RVT*.v`` and ``empty.v``) are read from ``FLOW_HOME`` and the macros
 are the simulation models in ``rtl/common/sim``. Two runs make up the target:
 
-* ``gate-track`` runs the 50ms scenario of the shared bench in Verilator for ``GATE_MS`` milliseconds (2 by default),
-  which tracks C/A channels on both bands from the IF generator and compares every dump record that the netlist's
-  AXI4 master writes into host memory with the C model, bit for bit. The scenario also fails on a dropped record, a
-  stale loop dump, a band event, a channel with too few dumps or two dumps not one integration apart.
+* ``gate-track`` runs a scenario of the shared bench in Verilator, by default ``gate`` (``GATE_SCENARIO``), which
+  tracks a 7-chip code on each band over block 0 and compares every dump record that the netlist's AXI4 master
+  writes into host memory with the C model, bit for bit (test plan, ``top_gate``). The scenario also fails on a
+  missing or extra record, a stale loop dump, a band event, or two dumps not one code period apart.
+  ``GATE_SCENARIO=50ms`` runs the all-channel scenario for ``GATE_MS`` milliseconds (2 by default) instead.
 * ``gate-reset`` starts the netlist from X in Icarus (``dv/gate/tb_gate_reset.sv``) with the core and sample resets
   low for 40 core cycles, and then requires ``pps_o``, ``irq_o``, the AXI4-Lite ready and valid outputs and the AXI4
   master's valid and ready outputs (15 bits) to be known in each of the 1,000 core cycles after reset. The bit
@@ -1010,10 +1011,14 @@ that configuration the 50ms scenario runs four C/A channels (two per band) in th
      - 57 min (3,407 s), of which Yosys 54 min and its ABC mapping 36 min. Peak 4.4 GB (Yosys 3.1 GB with ABC
        1.25 GB beside it), then 3.5 GB in the OpenSTA timing step
      - ``make gate-netlist``
-   * - the 50ms scenario on the RTL, 2 ms
-     - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 51 s of processor time
+   * - the gate scenario on the RTL
+     - PASS: 32 dump records bit-exact, 993 checks, 6,524 core cycles (17.0 us) after the core reset, 0.5 s of
+       processor time
      - ``make gate-rtl``
-   * - the 50ms scenario on the netlist, 2 ms
+   * - the 50ms scenario on the RTL, 2 ms, on earlier sources
+     - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 51 s of processor time
+     - ``make gate-rtl GATE_SCENARIO=50ms``
+   * - the gate scenario on the netlist
      - not run, see below
      - ``make gate-track``
    * - the netlist from X through reset in Icarus
@@ -1044,6 +1049,6 @@ Runs not made:
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders), and of
   the reduced top since the acquisition unit took its sizes from ``CFG``.
 * ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
-  Verilator build does not fit the machine (see above), so the netlist has not run the 50ms scenario and has not
-  been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage,
+  Verilator build does not fit the machine (see above), so the netlist has not run a scenario of the shared bench
+  and has not been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage,
   the reserved mode fix of the lane, the RAM wrappers' stage and the acquisition sizes.
