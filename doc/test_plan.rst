@@ -262,8 +262,8 @@ The verification means that the requirements name are checked as follows.
      - Every RTL test starts from random initial state (``+verilator+rand+reset+2``). ``make gate-reset`` takes the
        netlist at ``NEN_CFG_SMALL`` from X through reset in Icarus and requires every control output known.
    * - The synthesized netlist passes one top-level test
-     - ``make gate-track`` (the 50ms scenario on the ``NEN_CFG_SMALL`` netlist, which ``make gate-rtl`` runs on the
-       RTL). It has not run to its end, a listed known issue.
+     - ``make gate-track`` (the ``top_gate`` scenario on the ``NEN_CFG_SMALL`` netlist, which ``make gate-rtl`` runs
+       on the RTL). It has not run to its end, a listed known issue.
    * - Core at 384 MHz on ASAP7, every net routed with no DRC violation and no negative setup or hold slack at the
        slow and fast corners
      - ``make pnr BLOCK=<unit>`` for the units laid out and ``make synth`` for the full design (setup only), as the
@@ -510,6 +510,31 @@ Unit tests
        models run closed-loop, the prompt above early, late and four times the noise tap from the second dump on, the
        code RAM words read back, the model's chips equal to the generator's, and the FLL pull-in of channel 55. It
        passes with 1,211 checks and 59 dump records in about 170 s of simulation (``make test T=top_codes``).
+   * - ``top_gate``
+     - Scenario ``+scenario=gate`` of the shared top-level bench, short enough for the gate-level netlist
+       (``make gate-rtl`` runs it on the RTL at ``NEN_CFG_SMALL``, ``make gate-track`` on the netlist). The bands
+       start as soon as their front ends hold their settings, and one channel per band is started on block 0 while
+       it fills: a 7-chip G1 code (1 + x^2 + x^3) in scalar mode on band 0 (+100 ppm), and the same sequence
+       reversed as a memory code, loaded through the code RAM window, in hybrid mode on band 1 (-100 ppm). Both run
+       at 10.23 Mchip/s from chip 6, so each channel dumps every 33 samples. Every dump that the lane and loop
+       models close in block 0 must be in host memory, bit-exact, with no record beyond them, at least one per whole
+       code period and one period apart within two samples. From the second dump on the prompt must stand above
+       early, late and four times the noise tap. The front-end, ring and loop counters must show no drop, gap,
+       overrun or stale dump. Every dump of block 0 carries the overflow flag and is invalid, because the front end
+       drops the first entries while its FIFO leaves reset and fills their indices with overflow samples, and a dump
+       takes the flags of its block. The loop engine therefore sees zero discriminators, so its arithmetic is not
+       checked here beyond the wait for each update. On the RTL at ``NEN_CFG_SMALL`` it passes with 32 dump records
+       (16 per channel) and 993 checks, and ends 6,524 core cycles (17.0 us) after the core reset, in 0.5 s of
+       simulation (``make gate-rtl``), and with the same figures at the default configuration, on channels 0 and 36,
+       in 0.7 s (``make test T=top_gate``).
+       No acquisition job is run. A 1,024-point capture takes at least 1,025 ring samples, so it ends in block 2,
+       32 us after the bands start.
+   * - ``top_gate_wrap``
+     - The same scenario with ``+window_wrap``, where the channels start on chips 2 and 1, below WindowBehind, so
+       the first chip of each chip window lies in the previous code period. Listed as a known failure. The RTL's
+       taps differ from the model's from the first dump on. On the LFSR channel every tap of the RTL equals the
+       model's tap four chips later, while the model's prompt stands well above its other taps, as the generated
+       code phase predicts.
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
@@ -557,6 +582,12 @@ delays than its old bench did.
    * - ``top_codes``
      - ``+scenario=codes``
      - ``dv/tb/top_codes/top_codes.svh``
+   * - ``top_gate``
+     - ``+scenario=gate``
+     - ``dv/tb/top_gate/top_gate.svh``
+   * - ``top_gate_wrap``
+     - ``+scenario=gate +window_wrap``
+     - ``dv/tb/top_gate/top_gate.svh``
    * - ``top_fe``
      - ``+scenario=fe``
      - ``dv/tb/top_fe/top_fe.svh``
