@@ -233,41 +233,49 @@ pnr: check-flow
 	    2>&1 | tee $(SYN_BUILD)/$(BLOCK).pnr_summary.txt
 
 # GATE LEVEL
-# The top at NEN_CFG_SMALL is synthesized by the flow above into its own folder. Its netlist, with
-# the PDK's cell models from FLOW_HOME and the macro models of rtl/common/sim, runs a scenario of
-# the shared top-level bench in Verilator (GATE_SCENARIO, GATE_MS milliseconds for the 50ms one),
-# and Icarus checks that it leaves reset from X with every control output known. Outside CI.
+# The top at NEN_CFG_SMALL is synthesized by the flow above into its own folder. Its netlist is then
+# written as plain gates and flops from the cell functions of the PDK's Liberty files, and the
+# macros keep the models of rtl/common/sim. gate-track runs a scenario of the shared top-level bench
+# on it in Verilator, and gate-reset checks in Icarus that it leaves reset from X with every control
+# output known. Outside CI.
 GATE_DIR = $(abspath $(BUILD))/gate
 GATE_SYN = $(GATE_DIR)/syn
 GATE_NETLIST = $(GATE_SYN)/flow/results/asap7/nen_top/base/1_2_yosys.v
-GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_GATES = $(GATE_DIR)/nen_top_netlist.v
+GATE_PARTS = $(GATE_DIR)/nen_top_parts.v
 GATE_SCENARIO ?= gate
 GATE_MS ?= 2
+gate_libs = $(shell $(call orfs,nen_top) print-$(1) | sed -n 's/^$(1): //p')
 
 .PHONY: gate gate-netlist gate-track gate-reset gate-rtl
 
 gate: gate-reset gate-track
 
-gate-netlist: check-flow
-	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth SYNTH_BLOCKS=nen_top CFG=NEN_CFG_SMALL \
-	  SYN_BUILD=$(GATE_SYN) || true
-	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST)"; exit 1; }
+gate-netlist: $(GATE_GATES) $(GATE_PARTS)
+
+$(GATE_NETLIST): | check-flow
+	@$(MAKE) --no-print-directory synth SYNTH_BLOCKS=nen_top CFG=NEN_CFG_SMALL SYN_BUILD=$(GATE_SYN) || true
+	@test -f $@ || { echo "no netlist $@"; exit 1; }
+
+# Verilator takes the netlist as one flat module. Icarus takes it spread over modules of a few
+# thousand cells, because its build time grows with the square of a module's statements.
+$(GATE_GATES) $(GATE_PARTS): $(GATE_NETLIST) syn/gate_netlist.py
 	@grep -q "^nen_top:NEN_CFG_SMALL synth:" $(GATE_SYN)/synth_summary.txt || \
 	  { echo "$(GATE_SYN)/synth_summary.txt does not name the NEN_CFG_SMALL run"; exit 1; }
-	@mkdir -p $(GATE_DIR)
-	@sed 's/^module nen_top(/module nen_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/nen_top_netlist.v
-	@grep -q "^module nen_top_netlist(" $(GATE_DIR)/nen_top_netlist.v
-	@ls $(GATE_CELLS)/*RVT*.v $(GATE_CELLS)/empty.v > $(GATE_DIR)/cells.f
-	@test $$(wc -l < $(GATE_DIR)/cells.f) -ge 6 || { echo "no ASAP7 cell models in $(GATE_CELLS)"; exit 1; }
+	@echo "gate netlist $(notdir $@) from the cell functions"
+	@python3 syn/gate_netlist.py $(if $(filter $(GATE_PARTS),$@),parts,flat) $< nen_top nen_top_netlist $@ \
+	  $(call gate_libs,WC_NLDM_LIB_FILES) || { rm -f $@; exit 1; }
 
-gate-track: gate-netlist
+# The netlist is one flat module of about a million statements, so its C++ is split into small
+# files and compiled at a low optimization level to keep the build within a few gigabytes.
+gate-track: $(GATE_GATES)
 	@{ sed -e 's|^-f rtl/nen_top.f$$|-f rtl/nen_regs.f|' -e '\|^-f dv/cover/|d' -e '\|^dv/cover/|d' dv/tb/top_env/top.f; \
 	  echo "+define+NEN_GATE"; echo "-f rtl/common/sim/macros.f"; echo "dv/gate/nen_top.sv"; \
-	  echo "$(GATE_DIR)/nen_top_netlist.v"; echo "-f $(GATE_DIR)/cells.f"; } > $(GATE_DIR)/top.f
+	  echo "$(GATE_GATES)"; } > $(GATE_DIR)/top.f
 	@echo "gate build of the shared top-level bench"
-	@dv/run_tests.sh build tb_top $(GATE_DIR)/top.f $(GATE_DIR)/track --top-module tb_top \
-	  -Wno-lint -Wno-style -Wno-SPECIFYIGN > $(GATE_DIR)/track.build.log 2>&1 || \
-	  { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
+	@OPT_FAST=-O1 BUILD_JOBS=2 dv/run_tests.sh build tb_top $(GATE_DIR)/top.f $(GATE_DIR)/track \
+	  --top-module tb_top --output-split 20000 -MAKEFLAGS OPT_SLOW=-O0 -Wno-lint -Wno-style \
+	  > $(GATE_DIR)/track.build.log 2>&1 || { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
 	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=$(GATE_SCENARIO) \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/track.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/track.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/track.log
@@ -282,15 +290,15 @@ gate-rtl:
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/rtl.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/rtl.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/rtl.log
 
-gate-reset: gate-netlist
+gate-reset: $(GATE_PARTS)
 	@verilator --binary -Wno-fatal -Wno-lint -Wno-style -Mdir $(GATE_DIR)/fields \
 	  --top-module gate_fields rtl/nen_pkg.sv dv/gate/gate_fields.sv > $(GATE_DIR)/fields.log 2>&1 || \
 	  { tail -n 20 $(GATE_DIR)/fields.log; exit 1; }
 	@set -o pipefail; $(GATE_DIR)/fields/Vgate_fields | grep '^`define' > $(GATE_DIR)/gate_fields.vh
+	@awk -f dv/gate/stage_nets.awk $(GATE_PARTS) > $(GATE_DIR)/gate_stage.vh
 	@echo "gate reset from X in Icarus"
 	@iverilog -g2012 -I $(GATE_DIR) -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
-	  $(GATE_DIR)/nen_top_netlist.v $$(sed 's|^|$(CURDIR)/|' rtl/common/sim/macros.f) \
-	  $$(cat $(GATE_DIR)/cells.f) > $(GATE_DIR)/reset.build.log 2>&1 || \
+	  $(GATE_PARTS) $$(sed 's|^|$(CURDIR)/|' rtl/common/sim/macros.f) > $(GATE_DIR)/reset.build.log 2>&1 || \
 	  { tail -n 20 $(GATE_DIR)/reset.build.log; exit 1; }
 	@! grep -i "padding\|width mismatch" $(GATE_DIR)/reset.build.log
 	@vvp -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/reset.log; \
