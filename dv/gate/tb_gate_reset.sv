@@ -65,6 +65,11 @@ module tb_gate_reset;
     axi_req[`GATE_AXI_B_READY]
   };
 
+  // RAM STAGE FLAGS AND MACRO ENABLES
+  // The nets are listed from the converted netlist when the bench is built. The flags are read at
+  // their flops, which hold them inverted.
+  `include "gate_stage.vh"
+
   int checked = 0;
 
   initial begin
@@ -83,10 +88,15 @@ module tb_gate_reset;
                  " axi aw_valid w_valid b_ready %b", control[2:0]);
         $fatal(1, "control output unknown %0d cycles after reset", checked);
       end
+      if ((^{stage_flags, macro_enables}) === 1'bx) begin
+        $display("after reset: stage flags %b macro enables %b", stage_flags, macro_enables);
+        $fatal(1, "RAM stage flag or macro enable unknown %0d cycles after reset", checked);
+      end
       checked++;
     end
-    $display("%0d control outputs known in each of %0d cycles after reset", $bits(control),
-             checked);
+    $display("%0d control outputs, %0d RAM stage flags and %0d macro enables known",
+             $bits(control), $bits(stage_flags), $bits(macro_enables),
+             " in each of %0d cycles after reset", checked);
     $display("PASS");
     $finish;
   end
