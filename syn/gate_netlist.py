@@ -94,10 +94,22 @@ def edge(function, nets, constants):
 INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(\\\S+|[A-Za-z_]\w*)\s*\($")
 CONNECTION = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 CONSTANT = re.compile(r"^1'[bh]([01])$")
+NAME = re.compile(r"\\\S+|[A-Za-z_][\w$]*(?:\[\d+\])?")
+WIRE = re.compile(r"^\s*wire\s+(\\\S+|[A-Za-z_]\w*)\s*;$")
+PORT = re.compile(r"^\s*(?:input|output)\s+(?:\[[^]]*\]\s*)?([A-Za-z_]\w*)\s*;$")
+
+
+def key(net):
+    return net.strip()
+
+
+def used(net):
+    """An escaped name ends at white space, which must follow it wherever it is used."""
+    return net + " " if net.startswith("\\") else net
 
 
 def instances(lines):
-    """Yields plain lines and, for cell instances, (type, name, pins)."""
+    """Plain lines, and for each instance its type, name, pin connections and lines."""
     iterator = iter(lines)
     for line in iterator:
         header = INSTANCE.match(line)
@@ -112,9 +124,7 @@ def instances(lines):
                 break
             connection = CONNECTION.match(line)
             if connection:
-                net = connection.group(2).strip()
-                # An escaped name ends at white space, which must stay when it is used again.
-                pins[connection.group(1)] = net + " " if net.startswith("\\") else net
+                pins[connection.group(1)] = used(connection.group(2).strip())
         yield header.group(1), header.group(2), pins, body
 
 
@@ -150,6 +160,7 @@ def cell_lines(cell, nets, register, constants, declare=True):
 
 INLINE_CHARACTERS = 240
 INLINE_DEPTH = 100
+PART_CELLS = 5000
 
 
 def flatten(netlist, top, new_top, output, cells):
@@ -286,22 +297,8 @@ def flatten(netlist, top, new_top, output, cells):
                 register = "\\" + name.lstrip("\\") + "." + cell["state"]["vars"][0] + " "
             out.write("\n".join(cell_lines(cell, nets, register, constants, False)) + "\n")
     print(f"{counts['gates']} gates, {counts['flops']} flops, {counts['others']} other instances"
-          f" ({' '.join(sorted(others))}), {counts['folded']} nets folded into their readers or named by their flops")
-
-
-PART_CELLS = 5000
-NAME = re.compile(r"\\\S+|[A-Za-z_][\w$]*(?:\[\d+\])?")
-WIRE = re.compile(r"^\s*wire\s+(\\\S+|[A-Za-z_]\w*)\s*;$")
-PORT = re.compile(r"^\s*(?:input|output)\s+(?:\[[^]]*\]\s*)?([A-Za-z_]\w*)\s*;$")
-
-
-def key(net):
-    return net.strip()
-
-
-def used(net):
-    """An escaped name ends at white space, which must follow it wherever it is used."""
-    return net + " " if net.startswith("\\") else net
+          f" ({' '.join(sorted(others))}), {counts['folded']} outputs folded into their readers"
+          " or named by their flops")
 
 
 def write_part(out, new_top, part, driven):
@@ -423,38 +420,16 @@ def split(netlist, top, new_top, output, cells, size):
     print(f"{count} cells in {len(parts)} modules")
 
 
-def library(output, cells):
-    with open(output, "w") as out:
-        for kind, cell in sorted(cells.items()):
-            if cell["other"] or not cell["outputs"]:
-                continue
-            ports = cell["inputs"] + list(cell["outputs"])
-            out.write(f"module {kind} ({', '.join(ports)});\n")
-            for pin in cell["inputs"]:
-                out.write(f"  input {pin};\n")
-            for pin in cell["outputs"]:
-                out.write(f"  output {pin};\n")
-            register = cell["state"]["vars"][0] if cell["state"] else ""
-            pins = {pin: pin for pin in ports}
-            out.write("\n".join(cell_lines(cell, pins, register, {})) + "\nendmodule\n\n")
-
-
 def main():
-    usage = ("usage: gate_netlist.py flat|parts NETLIST TOP NEW_TOP OUTPUT LIBERTY... |"
-             " cells OUTPUT LIBERTY...")
-    mode = sys.argv[1] if len(sys.argv) > 1 else ""
-    first_liberty = {"flat": 6, "parts": 6, "cells": 3}.get(mode)
-    if first_liberty is None or len(sys.argv) <= first_liberty:
-        sys.exit(usage)
+    if len(sys.argv) < 7 or sys.argv[1] not in ("flat", "parts"):
+        sys.exit("usage: gate_netlist.py flat|parts NETLIST TOP NEW_TOP OUTPUT LIBERTY...")
     cells = {}
-    for path in sys.argv[first_liberty:]:
+    for path in sys.argv[6:]:
         read_liberty(path, cells)
-    if mode == "flat":
+    if sys.argv[1] == "flat":
         flatten(*sys.argv[2:6], cells)
-    elif mode == "parts":
-        split(*sys.argv[2:6], cells, PART_CELLS)
     else:
-        library(sys.argv[2], cells)
+        split(*sys.argv[2:6], cells, PART_CELLS)
 
 
 if __name__ == "__main__":
