@@ -266,18 +266,19 @@ $(GATE_GATES) $(GATE_PARTS): $(GATE_NETLIST) syn/gate_netlist.py
 	@python3 syn/gate_netlist.py $(if $(filter $(GATE_PARTS),$@),parts,flat) $< nen_top nen_top_netlist $@ \
 	  $(call gate_libs,WC_NLDM_LIB_FILES) || { rm -f $@; exit 1; }
 
-# The netlist's C++ (about 550 MB) is split into files of 20,000 statements, compiled one by one
-# at a low optimization level. Verilator would otherwise join them into one file per build job,
-# and each compiler then grows past 3.5 GB.
+# The netlist's C++ (about 550 MB) is split into files of 20,000 statements and compiled at a low
+# optimization level. Verilator only writes it, and make compiles it afterwards, so the 4.8 GB of
+# the Verilator run are free again before the compilers start.
 gate-track: $(GATE_GATES)
 	@{ sed -e 's|^-f rtl/nen_top.f$$|-f rtl/nen_regs.f|' -e '\|^-f dv/cover/|d' -e '\|^dv/cover/|d' dv/tb/top_env/top.f; \
 	  echo "+define+NEN_GATE"; echo "-f rtl/common/sim/macros.f"; echo "dv/gate/nen_top.sv"; \
 	  echo "$(GATE_GATES)"; } > $(GATE_DIR)/top.f
 	@echo "gate build of the shared top-level bench"
-	@OPT_FAST=-O1 BUILD_JOBS=2 dv/run_tests.sh build tb_top $(GATE_DIR)/top.f $(GATE_DIR)/track \
-	  --top-module tb_top --output-split 20000 --output-groups 0 -MAKEFLAGS OPT_SLOW=-O0 \
-	  -Wno-lint -Wno-style \
-	  > $(GATE_DIR)/track.build.log 2>&1 || { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
+	@verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+	  --x-assign unique -O2 --timescale 1ns/1ps --top-module tb_top --output-split 20000 \
+	  -Mdir $(GATE_DIR)/track -o Vtb_top -f $(GATE_DIR)/top.f > $(GATE_DIR)/track.build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $(GATE_DIR)/track -f Vtb_top.mk -j 2 OPT_FAST=-O1 OPT_SLOW=-O0 Vtb_top \
+	  >> $(GATE_DIR)/track.build.log 2>&1 || { tail -n 20 $(GATE_DIR)/track.build.log; exit 1; }
 	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=$(GATE_SCENARIO) \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/track.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/track.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/track.log
