@@ -970,11 +970,9 @@ Gate-level checks
 
 The full design is too large to simulate as gates, so ``make gate`` checks the top at ``NEN_CFG_SMALL``. The target
 synthesizes it with the same flow (``make synth SYNTH_BLOCKS=nen_top CFG=NEN_CFG_SMALL``, into ``build/gate/syn``)
-and refuses a netlist whose summary does not name that configuration. The netlist's top is renamed
-``nen_top_netlist`` and placed behind ``dv/gate/nen_top.sv``, which carries the top's parameters and ports, so the
-shared top-level bench takes it unchanged. The bench is built with ``NEN_GATE`` defined, which sets its configuration
-to ``NEN_CFG_SMALL``. The PDK's cell models (``*RVT*.v`` and ``empty.v``) are read from ``FLOW_HOME`` and the macros
-are the simulation models in ``rtl/common/sim``. Two runs make up the target:
+and refuses a netlist whose summary does not name that configuration. The shared top-level bench takes the netlist
+behind ``dv/gate/nen_top.sv``, which carries the top's parameters and ports, and is built with ``NEN_GATE`` defined,
+which sets its configuration to ``NEN_CFG_SMALL``. Two runs make up the target:
 
 * ``gate-track`` runs a scenario of the shared bench in Verilator, by default ``gate`` (``GATE_SCENARIO``), which
   tracks a 7-chip code on each band over block 0 and compares every dump record that the netlist's AXI4 master
@@ -982,20 +980,51 @@ are the simulation models in ``rtl/common/sim``. Two runs make up the target:
   missing or extra record, a stale loop dump, a band event, or two dumps not one code period apart.
   ``GATE_SCENARIO=50ms`` runs the all-channel scenario for ``GATE_MS`` milliseconds (2 by default) instead.
 * ``gate-reset`` starts the netlist from X in Icarus (``dv/gate/tb_gate_reset.sv``) with the core and sample resets
-  low for 40 core cycles, and then requires ``pps_o``, ``irq_o``, the AXI4-Lite ready and valid outputs and the AXI4
-  master's valid and ready outputs (15 bits) to be known in each of the 1,000 core cycles after reset. The bit
-  positions of those fields are printed from ``nen_pkg`` by ``dv/gate/gate_fields.sv``, because Icarus does not read
-  the package. Flops without a reset start at X in the cell models, and every input other than the clocks and resets
-  is held at zero.
+  low for 40 core cycles. In each of the 1,000 core cycles after reset it then requires ``pps_o``, ``irq_o``, the
+  AXI4-Lite ready and valid outputs and the AXI4 master's valid and ready outputs (15 bits) to be known, and with
+  them the enable flags of every RAM wrapper's falling-edge stage and the enable pins of every macro. The bit
+  positions of the port fields are printed from ``nen_pkg`` by ``dv/gate/gate_fields.sv``, because Icarus does not
+  read the package, and the flag and pin nets are listed from the netlist by ``dv/gate/stage_nets.awk``. Flops
+  without a reset start at X, and every input other than the clocks and resets is held at zero.
 
-The gate build keeps the parts of the shared bench that do not touch the DUT. The register checks of the
-``regs_map`` scenario instantiate ``nen_regs`` and ``nen_regs_chan`` on their own, so those come from
-``rtl/nen_regs.f``. The cover points bound into ``nen_top`` and ``nen_acq`` are left out, because they probe RTL
-hierarchy. The epoch scenario's monitor reads two front-end nets of the RTL top that synthesis renames, so the
-wrapper declares them unknown and stops a run of that scenario.
+The stage flags run on the inverted clock of ``nen_clk_inv``, which synthesis maps to an inverter on the flops'
+clock pins, because the PDK has no falling-edge flop with a reset. The flag flops keep their names in the netlist
+(``ram_req_q``, ``ram_write_q`` and ``ram_read_q`` of each wrapper), and the check reads each flag at its flop. The
+reduced top has 43 of them in 23 wrappers, because the four ring banks of the DMA unit share one write flag after
+synthesis, as they take the same input.
 
-``make gate-rtl`` runs the same scenario on the RTL at ``NEN_CFG_SMALL`` as the reference for ``gate-track``. At
-that configuration the 50ms scenario runs four C/A channels (two per band) in the three modes.
+Cell models
+~~~~~~~~~~~
+
+The runs do not use the PDK's Verilog cell models. With one module instance per cell, the Verilator build of an
+earlier reduced top (908,102 cells) held 9.6 GB for 96 minutes without finishing, and Icarus needed 9.8 GB to
+compile it. ``make gate-netlist`` instead rewrites the synthesized netlist with ``syn/gate_netlist.py`` from the
+cell functions of the Liberty files that synthesis maps to, the platform's ``WC_NLDM_LIB_FILES`` (the RVT AO, INVBUF, OA, SEQ and SIMPLE
+libraries at SS). Each standard cell becomes one continuous assignment per output, taken from the pin's
+``function``, and each flop an always block from its ``ff`` group (``clocked_on``, ``next_state``, ``clear`` and
+``preset``), with a clear or preset that a tie cell holds inactive left out. The macros are copied unchanged and
+take the models of ``rtl/common/sim``. A cell with a latch or a state table is refused, and the reduced top has
+none. Two forms are written into ``build/gate``:
+
+* ``nen_top_netlist.v`` for Verilator, one flat module. A net with a single reader is folded into that reader's
+  expression (up to 240 characters), a buffer's output takes its input's name, and a flop's output takes the flop's
+  name. On ``nen_lane`` this cuts the Verilator front end from 793 MB to 558 MB.
+* ``nen_top_parts.v`` for Icarus, with the cells spread over modules of 5,000 cells that the top connects. Icarus's
+  code generator takes time that grows with the square of the statements in one module (233 s for the 106,597 cells
+  of ``nen_lane`` as one module, 21 s as 22 modules).
+
+Yosys can write the same flat netlist (``read_liberty`` without ``-lib``, ``flatten``, ``write_verilog``), but
+reading the synthesized netlist costs it about 8 KB per cell (0.9 GB on ``nen_lane``, an estimated 7 GB on the
+reduced top), and its output, with a wire for every gate inside a cell, needed 1.1 GB in Verilator on ``nen_lane``.
+
+The rewrite was compared with Yosys's reading of the same Liberty files on two units synthesized alone. On
+``nen_code`` the Yosys equivalence check (``equiv_make``, ``equiv_simple``, ``equiv_induct``) proved all 1,570 matched
+signals of the flat form equal. On ``nen_code_ram``, with its 16 macros, the flat form and the parts form (in seven
+modules) matched the Yosys form in every output bit, unknown bits included, over 20,000 cycles of random requests
+in Icarus. Neither comparison is a make target.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
 
 .. list-table:: Gate-level runs at ``NEN_CFG_SMALL``
    :header-rows: 1
@@ -1004,12 +1033,15 @@ that configuration the 50ms scenario runs four C/A channels (two per band) in th
      - result
      - target
    * - reduced synthesis of ``nen_top``
-     - 908,102 cells, of which 137,408 flops, and 132 macros, 235,933 um2. Setup slack at WC +351.5 ps,
-       hold at BC -1.9 ps (not judged before the clock tree)
+     - 816,402 cells, of which 134,375 flops, and 68 macros, 158,819 um2. Setup slack at WC +235.3 ps, hold at BC
+       +28.7 ps (not judged before the clock tree)
      - ``make gate-netlist``
-   * - its run time and memory, ``NUM_CORES=1`` on one processor of a loaded machine
-     - 57 min (3,407 s), of which Yosys 54 min and its ABC mapping 36 min. Peak 4.4 GB (Yosys 3.1 GB with ABC
-       1.25 GB beside it), then 3.5 GB in the OpenSTA timing step
+   * - its run time and memory, ``NUM_CORES=1``
+     - 39 min (2,330 s), peak 3.3 GB
+     - ``make gate-netlist``
+   * - the rewrite of that netlist
+     - 681,959 gates and 134,375 flops, 597,523 nets folded in the flat form, 164 modules in the parts form.
+       30 s and 1.1 GB for each form
      - ``make gate-netlist``
    * - the gate scenario on the RTL
      - PASS: 32 dump records bit-exact, 993 checks, 6,524 core cycles (17.0 us) after the core reset, 0.5 s of
@@ -1019,21 +1051,29 @@ that configuration the 50ms scenario runs four C/A channels (two per band) in th
      - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 51 s of processor time
      - ``make gate-rtl GATE_SCENARIO=50ms``
    * - the gate scenario on the netlist
-     - not run, see below
+     - PASS: 32 dump records bit-exact (16 per channel), 993 checks, 6,524 core cycles (16.99 us) after the core
+       reset. Run 23 s at 51 MB
+     - ``make gate-track``
+   * - its build
+     - Verilator 12.5 min at a peak of 4.8 GB, then 26 min to compile 552 MB of C++ in 468 files with two jobs
      - ``make gate-track``
    * - the netlist from X through reset in Icarus
-     - PASS: the 15 control outputs are 0 in reset and known in each of the 1,000 core cycles after it. Compile
-       2 min at 9.8 GB, simulation of 1,040 core cycles 12 min at 3.6 GB
+     - PASS: the 15 control outputs are 0 in reset, and they, the 43 stage flags and the 136 macro enable pins
+       are known in each of the 1,000 core cycles after it. 6.4 min in all (compile 4 min at a peak of 5.9 GB,
+       simulation of 1,040 core cycles 1.7 min)
      - ``make gate-reset``
 
-The reduced netlist still needs a large machine, because most of its cells are the acquisition unit, which the
-reduced configuration did not shrink when that netlist was made. The unit now follows ``CFG``, and at
-``NEN_CFG_SMALL`` it is about 300,000 cells instead of 378,000 (section Results), still most of the
-reduced top. Verilator had reached 9.4 GB on the ``gate-track`` build while
-still elaborating, before it stopped on the bench's RTL references that the gate build now avoids, and the machine's
-available memory had fallen to 1.4 GB. A second try held 9.6 GB for 96 minutes without finishing and was stopped
-to leave memory for two layouts. A first synthesis, beside the ``gate-rtl`` build and the other jobs, was stopped after 17 minutes when
-the machine's available memory fell below 3 GB.
+Three builds of the gate bench were made on this netlist. The first, of the flat form before folding, had
+reached 6.7 GB in Verilator after 9 minutes when the kernel's out-of-memory handler stopped it, as the machine's
+memory was full with other jobs. The second, with folding, left Verilator at 4.8 GB, but Verilator then joined the
+C++ files into one per build job, and the two compilers passed 3.5 GB each, so that build was stopped. The third is
+the one in the table, with the gate scenario in the bench. The out-of-memory handler stopped its Verilator process
+during the compilation, which that process only waited on, and the make it had started finished the compilation
+and the link. ``gate-track`` now runs Verilator and make one after the other for this reason, and in that form it
+has not yet run on the reduced top.
+
+The reduced netlist was synthesized before the acquisition registers refused a job whose replica covers more than
+one code period. The gate scenario runs no acquisition job, and the reset check holds the register port idle.
 
 The RTL elaborates at ``NEN_CFG_SMALL`` in slang, Yosys and Verilator. With 32 channels or fewer the lock registers
 hold a single map word, and Verilator runs out of memory on a variable part-select that writes it, so the lock
@@ -1046,9 +1086,6 @@ Runs not made:
   ``nen_lock`` at ``NEN_CFG_SMALL`` to its end. That configuration leaves the lock unit at 50,054 cells, and its first
   attempt was stopped in detailed routing, after clock tree synthesis and global routing, to leave the machine's
   memory to another block.
-* ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders), and of
-  the reduced top since the acquisition unit took its sizes from ``CFG``.
-* ``make gate-track``. The reduced netlist has been synthesized and has passed ``make gate-reset``, but its
-  Verilator build does not fit the machine (see above), so the netlist has not run a scenario of the shared bench
-  and has not been compared with the RTL. The reduced netlist and ``make gate-reset`` predate the code RAM's falling-edge stage,
-  the reserved mode fix of the lane, the RAM wrappers' stage and the acquisition sizes.
+* ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
+* ``make gate-track`` in its current form (Verilator, then make), and both gate-level runs on the sources with the
+  acquisition registers' replica check.

@@ -260,10 +260,11 @@ The verification means that the requirements name are checked as follows.
      - ``make elab`` (Yosys with slang on every ``rtl/*.f``)
    * - Control state is reset and nothing relies on initial values
      - Every RTL test starts from random initial state (``+verilator+rand+reset+2``). ``make gate-reset`` takes the
-       netlist at ``NEN_CFG_SMALL`` from X through reset in Icarus and requires every control output known.
+       netlist at ``NEN_CFG_SMALL`` from X through reset in Icarus and requires every control output, every RAM
+       stage flag and every macro enable known.
    * - The synthesized netlist passes one top-level test
      - ``make gate-track`` (the ``top_gate`` scenario on the ``NEN_CFG_SMALL`` netlist, which ``make gate-rtl`` runs
-       on the RTL). It has not run to its end, a listed known issue.
+       on the RTL). It passes, every dump record bit-exact (synthesis chapter, section Gate-level checks).
    * - Core at 384 MHz on ASAP7, every net routed with no DRC violation and no negative setup or hold slack at the
        slow and fast corners
      - ``make pnr BLOCK=<unit>`` for the units laid out and ``make synth`` for the full design (setup only), as the

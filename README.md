@@ -98,7 +98,7 @@ are expected on the path.
 | `make mutant-proof ID=...` | an eqy equivalence proof of one mutant (outside CI) |
 | `make mutant-miter ID=...` | a SymbiYosys miter proof of one mutant, k-induction from a common reset (outside CI) |
 | `make synth`, `make pnr BLOCK=unit` | ASAP7 synthesis and layout (outside CI), `CFG=NEN_CFG_SMALL` for a reduced configuration |
-| `make gate` | the top at `NEN_CFG_SMALL` synthesized, its netlist on a scenario of the shared top-level bench in Verilator (`GATE_SCENARIO`, by default `gate`) and through reset from X in Icarus (outside CI) |
+| `make gate` | the top at `NEN_CFG_SMALL` synthesized and written as gates from the PDK's Liberty cell functions, then a scenario of the shared top-level bench on it in Verilator (`GATE_SCENARIO`, by default `gate`) and the netlist through reset from X in Icarus (outside CI) |
 | `make gate-rtl` | the same scenario on the RTL at `NEN_CFG_SMALL`, the reference for the gate-level run (outside CI) |
 | `make acq-trials` | the 500 seeded acquisition trials against the NumPy float search (outside CI) |
 | `make top-50ms`, `make top-r1`, `make top-lock-long`, `make top-acq` | the 50 ms all-channel run at both clock configurations, 20 ms of the update latency measurement, top-level bit sync and the C/N0 of the model chain over full windows, the acquisition target job at the top (outside CI) |
@@ -164,8 +164,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 51 of the 52 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,428 line points, 99.1% of 1,764 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
-| `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 908,102 cells (132 macros), +351.5 ps (57 min at `NUM_CORES=1`, peak 4.4 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
-| that netlist from X through reset in Icarus | the 15 control outputs known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
+| `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
+| that netlist from X through reset in Icarus | the 15 control outputs, the 43 RAM stage flags and the 136 macro enable pins known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
+| that netlist on the shared bench's gate scenario in Verilator (two channels, 7-chip codes) | PASS: 32 dump records bit-exact, 993 checks, 6,524 core cycles after reset. Build 38 min (Verilator 4.8 GB), run 23 s | every dump record bit-exact against the C model | `make gate-track` |
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
@@ -190,7 +191,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - Not laid out yet: `nen_chctx` (at full size or at `NEN_CFG_SMALL`, whose two output FIFOs with those of `nen_corr`, about 17,700 cells, are in neither sub-unit), `nen_lock` (50,054 cells even at `NEN_CFG_SMALL`, past the 40,000 of one layout; its first attempt at that size was stopped in detailed routing to leave memory for another block), the second attempt of `nen_dma` with its pins on four layers, and the acquisition sub-units. Detailed routing takes 35 to 65 minutes and 11 to 13 GB for 25,000 to 40,000 cells at `NUM_CORES=3`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
-- `make gate-track` has not run, after two attempts. The reduced `nen_top` netlist had 908,102 cells, mostly the acquisition unit, and its Verilator build held 9.6 GB for 96 minutes without finishing. A netlist flattened by Yosys was estimated from a sample at about 17 GB in Verilator, beyond the machine. The acquisition unit now shrinks at `NEN_CFG_SMALL`, but only by about 78,000 cells, so the netlist has not been compared with the RTL on any scenario. `make gate-reset` passes on that netlist, which was synthesized from sources before the code RAM's falling-edge stage, the reserved mode fix, the RAM wrappers' stage and the acquisition sizes, and was not synthesized again. `make gate-rtl` now runs the shorter gate scenario (`top_gate`) that `make gate-track` runs by default.
+- The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and the current `gate-track` recipe, which runs Verilator and make one after the other, has not yet run on it. The build of record lost its Verilator process to the kernel's out-of-memory handler during the C++ compilation, which the make it had started then finished.
 - `top_gate_wrap` fails: a channel started on a chip below WindowBehind (6), whose chip window begins in the previous code period, gets other taps than the model from its first dump on. On the 7-chip LFSR code started on chip 2 every tap of the RTL equals the model's tap four chips later, while the model's prompt stands at the generated code phase. A 31-chip LFSR code started on chip 2 also differed in a diagnostic run. `top_gate` starts its channels on chip 6.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
