@@ -1057,6 +1057,10 @@ Gate-level results
    * - its build
      - Verilator 12.5 min at a peak of 4.8 GB, then 26 min to compile 552 MB of C++ in 468 files with two jobs
      - ``make gate-track``
+   * - the 50ms scenario on the netlist, 2 ms of four C/A channels, same build
+     - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles. Run 18 min (1,062 s of processor
+       time) at 52 MB
+     - ``make gate-track GATE_SCENARIO=50ms``
    * - the netlist from X through reset in Icarus
      - PASS: the 15 control outputs are 0 in reset, and they, the 43 stage flags and the 136 macro enable pins
        are known in each of the 1,000 core cycles after it. 6.4 min in all (compile 4 min at a peak of 5.9 GB,

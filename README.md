@@ -167,6 +167,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
 | that netlist from X through reset in Icarus | the 15 control outputs, the 43 RAM stage flags and the 136 macro enable pins known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
 | that netlist on the shared bench's gate scenario in Verilator (two channels, 7-chip codes) | PASS: 32 dump records bit-exact, 993 checks, 6,524 core cycles after reset. Build 38 min (Verilator 4.8 GB), run 23 s | every dump record bit-exact against the C model | `make gate-track` |
+| that netlist on the 50ms scenario in Verilator, 2 ms of four C/A channels | PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 18 min | every dump record bit-exact against the C model | `make gate-track GATE_SCENARIO=50ms` |
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
