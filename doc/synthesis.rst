@@ -1073,7 +1073,7 @@ memory was full with other jobs. The second, with folding, left Verilator at 4.8
 C++ files into one per build job, and the two compilers passed 3.5 GB each, so that build was stopped. The third is
 the one in the table, with the gate scenario in the bench. The out-of-memory handler stopped its Verilator process
 during the compilation, which that process only waited on, and the make it had started finished the compilation
-and the link. ``gate-track`` now runs Verilator and make one after the other for this reason, and in that form it
+and the link. Both runs of that build were then started by hand with the target's arguments. ``gate-track`` now runs Verilator and make one after the other for this reason, and in that form it
 has not yet run on the reduced top.
 
 The reduced netlist was synthesized before the acquisition registers refused a job whose replica covers more than
