@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A14. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A16. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -300,3 +300,27 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        context RAM path, a known issue).
        ``make pnr BLOCK=nen_smem`` (second attempt) and ``make pnr BLOCK=nen_loop`` routed with the stage with no
        miss. ``make pnr BLOCK=nen_epoch`` (fourth attempt) routed with the stage with no miss.
+   * - A15
+     - medium
+     - Synthesis of the full design missed setup at WC by 4.4 ps. The path ran in half a period from a lane's command
+       register through the 64-bit late check and the context RAM arbiter into the RAM wrapper's falling-edge address
+       stage.
+     - The late, channel and range checks of a command are registered a cycle ahead from the command that the input
+       register holds next, and no insert is granted in the cycle after a horizon moves, so the insert request reaches
+       the arbiter from flops. No cycle is added at the lane's ports.
+     - ``lane`` (the 24-cycle late guard, unchanged check count) and ``lane_unit`` (3,591 cycles per block period,
+       start waits of 15 and 43 cycles against 97 and 211, all unchanged), the assertions ``LateCheckCurrent`` and
+       ``CommandChecksCurrent``, ``make synth SYNTH_BLOCKS=nen_chctx`` (+267.8 ps, from +192.8 ps) and ``make synth``
+       of the full design (FULLSYNTH).
+   * - A16
+     - medium
+     - A full-mode acquisition job whose replica covered more than one code period (C/A at 2,048 points per period
+       with N = 4,096 or 8,192) correlated to a copy of its best peak one period away. The result's second peak then
+       equalled the best, and the detection ratio meant nothing.
+     - The job check refuses a job with (L - 1) code_step >= length 2^32, with L = N in full mode and N / 2 in half
+       mode, with SLVERR like any illegal job. The acquisition registers compute it as a shift and a compare in two
+       registered stages. The C model and the NumPy search apply the same rule.
+     - ``acq_model`` (both sides of the limit in both modes, 3,000 random jobs near it against an integer rule, and
+       the alias shown on a 4,096-point full-mode C/A job with the check bypassed), ``acq_unit`` and ``acq_small``
+       (pushes from both sides of the limit, expected from the rule in the bench and from the C model), ``acq_regs``,
+       and the assertions ``ReplicaCheckSettled`` and ``QueuedReplicaInPeriod``.

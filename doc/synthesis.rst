@@ -112,35 +112,40 @@ path of the clock, in picoseconds.
    * - figure
      - value
    * - cells
-     - 1,486,001
+     - 1,491,063
    * - macros
      - 156 (19 ``fakeram7_256x256``, 78 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 25 ``fakeregfile_128x64``,
        20 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
    * - flops
-     - 232,757
+     - 232,831
    * - area
-     - 337,842 um2
+     - 338,234 um2
    * - ``clk_i`` setup, WC
-     - -4.4 (miss)
+     - 107.0
    * - ``clk_i`` hold, BC
      - 28.3
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` setup, WC
      - 16,631.2 each
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` hold, BC
      - 30.8 each
-   * - run time with ``NUM_CORES=1`` on one processor of a shared machine
-     - 63 min (Yosys 59 min, peak memory 5.7 GB)
+   * - run time with ``NUM_CORES=2`` on a shared machine
+     - 73 min (4,357 s in the flow, peak memory 6.0 GB)
 
-The run took every unit on the current sources, with the RAM wrappers' falling-edge stage and the acquisition sizes
-from ``CFG``. Before the stage the full design had 1,477,002 cells and +81.4 ps, with its worst path inside the lock
-unit, from ``write_valid_q`` through the forwarding compare into ``u_lock.u_core.write_result_q``. Before the acquisition, lock and epoch units were wired in, the full
-design was 807,179 cells with 43 macros and +371.2 ps.
+The run took every unit on the sources with the registered late check of the context control and the acquisition
+job check for a replica longer than one code period, so on the final RTL. A run on the sources with the late check
+alone gave +61.1 ps with 1,489,327 cells. Before the late check was registered the full design missed by 4.4 ps
+(1,486,001 cells). Before the RAM wrappers' falling-edge stage it had 1,477,002 cells and +81.4 ps, with its worst path
+inside the lock unit, from ``write_valid_q`` through the forwarding compare into ``u_lock.u_core.write_result_q``.
+Before the acquisition, lock and epoch units were wired in, the full design was 807,179 cells with 43 macros and
++371.2 ps.
 
-The worst setup path now misses by 4.4 ps. It runs from the command register of a lane's context control through
-the late check and the context RAM's arbiter into the falling-edge address stage of the RAM wrapper, in half a
-period (see Setup with the wrapper stage). The worst hold figure at BC is a register of the loop engine, and no macro
-pin is among the worst, because every macro input now comes from the falling-edge stage. The only unconstrained endpoints
-are the first stages of the event synchronizers, left so on purpose by the false path on ``event_i``.
+The worst setup path runs in half a period from a lane's loop update register (``u_chctx.update_q``, the channel
+field) through the on-lane check, the arbiter's priority and its write-data multiplexer into the falling-edge data
+stage of the context RAM's wrapper (see Setup with the wrapper stage). The path that missed before, from the command
+register through the 64-bit late check, now starts at the registered check. The worst hold figure at BC is a register
+of the loop engine, and no macro pin is among the worst, because every macro input comes from the falling-edge stage.
+The only unconstrained endpoints are the first stages of the event synchronizers, left so on purpose by the false path
+on ``event_i``.
 
 .. list-table:: Unit builds (``make synth SYNTH_BLOCKS=<unit>``)
    :header-rows: 1
@@ -920,15 +925,14 @@ event decoding, and each now passes a rising-edge register before its wrapper:
   arbitration. The W stream reads a record several cycles after its take.
 
 The lane's context RAM (``nen_chctx_arb``) is driven through an eleven-way fixed priority over requests that are
-themselves decoded from the context state, with computed addresses. The full design with the stage misses setup at WC
+themselves decoded from the context state, with computed addresses. The full design with the stage missed setup at WC
 by 4.4 ps on such a path, from the command register ``cmd_q`` of a lane's context control through the late check of
 the command against the context's cursor and the arbiter into the address stage of its context RAM
-(``u_chctx.u_arb.u_ram.g_macro.ram_addr_q``). ``nen_chctx`` alone has +192.8 ps there (47,637 cells, ``make synth
-SYNTH_BLOCKS=nen_chctx``, worst path from ``epoch_valid_i`` into the stage's write data). We tried taking the write
-conditions of a commit and an insert out of the arbiter's address and data multiplexers, so that only the request
-and write flags wait for them. That gave ``nen_chctx`` alone +286.1 ps, but the full design then missed by 95.7 ps
-from the same command register into the stage's write data, so the change was taken back. A register in front of the
-context RAM would cost the lane a cycle on every context access, and it is the fix left to make.
+(``u_chctx.u_arb.u_ram.g_macro.ram_addr_q``). Taking the write conditions of a commit and an insert out of the
+arbiter's multiplexers gave ``nen_chctx`` alone +286.1 ps but the full design -95.7 ps, so that change was taken back.
+The late, channel and range checks of a command are now registered a cycle ahead (lane chapter, section Late commands),
+which adds no cycle at the lane's ports. ``nen_chctx`` alone went from +192.8 ps to +267.8 ps (47,464 cells, worst
+path from ``epoch_valid_i`` into the address stage), and the full design meets setup at +107.0 ps.
 
 ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the enables, which are reset, run on the rising
 edge of the clock inverted by ``nen_clk_inv``. Addresses and write data need no reset and sit on the falling edge of
