@@ -134,13 +134,14 @@ package nen_model_dpi;
         int'(code.memory_base), int'(code.secondary_base), int'(code.secondary_length), int'(secondary), j);
   endfunction
 
-  // Generator state for a channel start: the chip at position chip (which may lie in the previous period).
+  // Generator state for a channel start: the chip at position chip, which lies in an earlier period when
+  // negative (two periods back for a code shorter than WindowBehind).
   function automatic code_gen_state_t model_code_state_at(code_cfg_t code, int chip, int secondary_index);
     code_gen_state_t st;
     int g1s, g2s, g1c, g2c, c, x;
     int length = int'(code.length);
     int sl = int'(code.secondary_length);
-    if (chip < 0) begin
+    while (chip < 0 && length > 0) begin
       chip += length;
       if (sl != 0) secondary_index = (secondary_index + sl - 1) % sl;
     end
