@@ -175,8 +175,21 @@ Start, stop and flags
 
 A start commit names a block B. The channel's first sample is 512 B. At that sample ``P``, ``F``, ``K``, ``X``, ``Bc``
 and ``Bk`` take the configured values, ``W``, ``E``, ``Cc``, ``Ck``, the accumulators, ``G`` and the dump count are
-zero, and ``D`` is the configured first dump epoch. The configured generator state (``code_state``) produces the
-chip at position ``K - 6`` (WindowBehind), so the software computes it for the starting chip.
+zero, and ``D`` is the configured first dump epoch.
+
+The configured generator state (``code_state``) is the state of the code generator before the first chip of the
+window, the chip at position ``K - 6`` (WindowBehind). The software computes it from ``K`` and ``X`` as follows:
+
+* The chip index is ``K - 6``, to which ``L`` is added until it is no longer negative. With ``K`` below 6 the
+  position lies in the previous period, and for a code shorter than 6 chips it can lie two periods back.
+* The secondary index is ``X`` moved back by one period for each ``L`` added, wrapping at ``SL``. It is 0 when
+  ``SL`` is 0.
+* The LFSR registers and shift counts are those the generator reaches from the start of a period (initial values,
+  counts zero) after the chips before that chip index. A memory code does not use them.
+
+For example, a 7-chip code with a 4-chip secondary code started at ``K = 2`` and ``X = 0`` takes the state before
+chip 3 with secondary index 3. Note that ``K - 6`` must be formed as a signed value. Taken as an unsigned 32-bit
+value it gives another chip (chip 0 of a 7- or 31-chip code for ``K = 2``).
 
 The configuration must keep ``E - D`` negative after every dump check, which a first dump epoch from 1 to 2^31 - 1,
 ``N`` from 1 to 255 and ``L`` of at least 3 chips guarantee. The lane relies on it to close at most one integration
