@@ -629,6 +629,87 @@
   endtask
 
   // ==========================================================================
+  // STARTS BELOW WINDOWBEHIND
+  // ==========================================================================
+
+  // A start chip below WindowBehind puts the first window chips in an earlier period, two periods back for the
+  // 5-chip code. The very early and very late taps sit four chips from the prompt, at the window edges.
+  localparam string ShortMemoryChips = "0100111";
+  localparam int BelowStarts = 6;
+
+  // G1 alone, 1 + x^2 + x^3 or 1 + x^3 + x^5
+  function automatic code_cfg_t short_lfsr_code(int unsigned stages);
+    code_cfg_t code = '0;
+    code.source = CodeLfsr;
+    code.g1_feedback = (stages == 3) ? 14'h0006 : 14'h0014;
+    code.g1_output = 14'(1 << (stages - 1));
+    code.g1_init = 14'((1 << stages) - 1);
+    code.length = CodeChipWidth'((1 << stages) - 1);
+    return code;
+  endfunction
+
+  function automatic code_cfg_t short_memory_code(int c, string chips, int unsigned secondary_length);
+    code_cfg_t code = '0;
+    logic [63:0] word = '0;
+    logic [63:0] secondary = {next_random(), next_random()};
+    for (int j = 0; j < chips.len(); j++) word[j] = chips[j] == "1";
+    code.source = CodeMemory;
+    code.length = CodeChipWidth'(chips.len());
+    code.memory_base = CodeRamAddrWidth'(64 * c);
+    code.secondary_base = CodeRamAddrWidth'(64 * c + 1);
+    code.secondary_length = CodeChipWidth'(secondary_length);
+    u_code_ram.load(64 * c, word);
+    nen_model_code_ram_write(64 * c, word);
+    u_code_ram.load(64 * c + 1, secondary);
+    nen_model_code_ram_write(64 * c + 1, secondary);
+    return code;
+  endfunction
+
+  task automatic start_below_window();
+    chan_cfg_t cfg[BelowStarts];
+    chan_mode_e modes[BelowStarts] = '{ModeScalar, ModeHybrid, ModeScalar, ModeVector, ModeScalar, ModeHybrid};
+    int chips[BelowStarts] = '{2, 1, 2, 0, 5, 0};
+    longint first = u_ring.published + 2;
+    int unsigned dumps_before = dumps_checked;
+
+    for (int c = 0; c < BelowStarts; c++) begin
+      cfg[c] = make_cfg(c, first, modes[c], 1023, rate_step(10.23), 1);
+      case (c)
+        0: cfg[c].code = short_lfsr_code(3);
+        1: cfg[c].code = short_memory_code(c, ShortMemoryChips, 0);
+        2: cfg[c].code = short_lfsr_code(5);
+        3: cfg[c].code = lfsr_code(c, 1023, 0);
+        4: cfg[c].code = lfsr_code(c, 1023, 10);
+        default: cfg[c].code = short_memory_code(c, "01101", 3);
+      endcase
+      cfg[c].tap_offset[TapVeryEarly] = 10'sd256;
+      cfg[c].tap_offset[TapVeryLate] = -10'sd256;
+      cfg[c].first_dump_epoch = 1;
+      cfg[c].code_chip = CodeChipWidth'(chips[c]);
+      cfg[c].secondary_index = (cfg[c].code.secondary_length == 0) ? '0 : CodeChipWidth'(1);
+      cfg[c].code_state = model_code_state_at(cfg[c].code, chips[c] - int'(WindowBehind),
+                                              int'(cfg[c].secondary_index));
+      watch_dumps[c] = 1'b1;
+      watched_dumps[c].delete();
+      start_context(c, cfg[c]);
+    end
+
+    // two C/A periods at 10.23 Mchip/s
+    for (int c = 0; c < BelowStarts; c++) wait_cursor(c, (first + 24) * 512);
+    for (int c = 0; c < BelowStarts; c++) begin
+      sync(c);
+      stop_context(c);
+      sync(c);
+      watch_dumps[c] = 1'b0;
+      check(watched_dumps[c].size() >= 2, $sformatf("start below WindowBehind: ctx %0d dumped %0d times", c,
+                                                    watched_dumps[c].size()));
+    end
+    check(dumps_checked - dumps_before > 1000, $sformatf("starts below WindowBehind: %0d dumps checked",
+                                                          dumps_checked - dumps_before));
+    $display("starts below WindowBehind: %0d dumps bit-exact", dumps_checked - dumps_before);
+  endtask
+
+  // ==========================================================================
   // TWENTY MILLISECONDS AT FULL SCALE
   // ==========================================================================
 
@@ -756,5 +837,6 @@
     overrun();
     start_race();
     stop_before_latch();
+    start_below_window();
     full_scale();
   endtask
