@@ -327,7 +327,7 @@ Unit tests
    * - ``code_galois``
      - RTL chip sequences against sequences built by galois from the primitive polynomials, C/A PRNs 1 to 32 against the public octal table, L5 and 14-stage pairs.
    * - ``lane``
-     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic, and 20 ms of full-scale input on four contexts whose dumps must reach exactly 80 x 960,096 on every tap without a wrap.
+     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic, starts below WindowBehind on six contexts (7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with and without a secondary code, and a 5-chip memory code with a secondary code whose window begins two periods back, with taps four chips either side of the prompt, 1,504 dumps bit-exact), and 20 ms of full-scale input on four contexts whose dumps must reach exactly 80 x 960,096 on every tap without a wrap.
    * - ``lane_unit``
      - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9).
    * - ``sched_unit``
@@ -532,10 +532,9 @@ Unit tests
        32 us after the bands start.
    * - ``top_gate_wrap``
      - The same scenario with ``+window_wrap``, where the channels start on chips 2 and 1, below WindowBehind, so
-       the first chip of each chip window lies in the previous code period. Listed as a known failure. The RTL's
-       taps differ from the model's from the first dump on. On the LFSR channel every tap of the RTL equals the
-       model's tap four chips later, while the model's prompt stands well above its other taps, as the generated
-       code phase predicts.
+       the first chip of each chip window lies in the previous code period and the bench configures the generator
+       state of that period. It passes with 30 dump records (15 per channel) and 947 checks, and ends 6,425 core
+       cycles (16.73 us) after the core reset (``make test T=top_gate_wrap``).
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency

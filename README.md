@@ -41,7 +41,7 @@ four C headers pass at the top level against the models (`top_cmds`, `top_time`,
 one Verilator build. The acquisition unit takes its transform and snapshot sizes from the configuration struct, and
 at `NEN_CFG_SMALL` runs 1,024-point jobs bit-exact and refuses larger ones (`acq_small`). A short scenario for the
 gate-level run checks two short codes loaded by software, one per band, over the first block, every dump bit-exact
-(`top_gate`). `make cdc` checks on the RTL
+(`top_gate`), also with both channels started below WindowBehind (`top_gate_wrap`). `make cdc` checks on the RTL
 that each sample clock stays in its own domain up to the front-end FIFOs. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
 
 | Unit | Function | State |
@@ -58,7 +58,7 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, both laid out on ASAP7 |
-| `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` and `top_gate_wrap` |
+| `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` |
 
 ## Documents
 
@@ -193,7 +193,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - Not laid out yet: `nen_chctx` (at full size or at `NEN_CFG_SMALL`, whose two output FIFOs with those of `nen_corr`, about 17,700 cells, are in neither sub-unit), `nen_lock` (50,054 cells even at `NEN_CFG_SMALL`, past the 40,000 of one layout; its first attempt at that size was stopped in detailed routing to leave memory for another block), the second attempt of `nen_dma` with its pins on four layers, and the acquisition sub-units. Detailed routing takes 35 to 65 minutes and 11 to 13 GB for 25,000 to 40,000 cells at `NUM_CORES=3`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and the current `gate-track` recipe, which runs Verilator and make one after the other, has not yet run on it. The build of record lost its Verilator process to the kernel's out-of-memory handler during the C++ compilation, which the make it had started then finished.
-- `top_gate_wrap` fails: a channel started on a chip below WindowBehind (6), whose chip window begins in the previous code period, gets other taps than the model from its first dump on. On the 7-chip LFSR code started on chip 2 every tap of the RTL equals the model's tap four chips later, while the model's prompt stands at the generated code phase. A 31-chip LFSR code started on chip 2 also differed in a diagnostic run. `top_gate` starts its channels on chip 6.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
