@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A16. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A17. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -324,3 +324,18 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        the alias shown on a 4,096-point full-mode C/A job with the check bypassed), ``acq_unit`` and ``acq_small``
        (pushes from both sides of the limit, expected from the rule in the bench and from the C model), ``acq_regs``,
        and the assertions ``ReplicaCheckSettled`` and ``QueuedReplicaInPeriod``.
+   * - A17
+     - medium
+     - A channel started on a chip below WindowBehind (``top_gate_wrap``: a 7-chip LFSR code from chip 2 and a 7-chip
+       memory code from chip 1) got taps other than the model's from its first dump on. On the LFSR code every tap
+       equalled the model's tap four chips later. The bench formed the window's first chip as ``(K - 6) mod L``
+       with WindowBehind unsigned, so ``K - 6`` became 2^32 - 4 and the state of chip 0 was configured instead of
+       chip 3 (and of chip 27 on a 31-chip code). The lane chapter did not say which chip index, secondary index and
+       counts the state holds when the window begins in an earlier period.
+     - None in the RTL or the C model, which follow the chapter. The bench forms the position as a signed value,
+       and the model's state helper adds ``L`` until it is no longer negative and moves the secondary index back
+       once for each period, so a code shorter than six chips is also served. The lane chapter gives the chip
+       index, secondary index and counts of the start state, and the code chapter refers to it.
+     - ``lane`` (six contexts started on chips 0 to 5: 7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with
+       and without a 10-chip secondary code, and a 5-chip memory code whose window begins two periods back, 1,504
+       dumps bit-exact, failing at the first dump with the old formula) and ``top_gate_wrap``.
