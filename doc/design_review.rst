@@ -238,14 +238,16 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        epoch of the new schedule then waited at that lane's port behind epoch n for as long as band 1 sent no
        samples, every start on the lane waited with it, and the single channel commit path refused every later
        commit. A full or halted measurement ring does not cause it, since the gatherer never refuses an entry and
-       drops and counts the record set of an epoch that finds no room. Found by reading, not simulated at the top
-       level.
+       drops and counts the record set of an epoch that finds no room. Found by reading, and run at the top level
+       once fixed.
      - Outside a time loss a start waits only for an epoch the lane is taking or has not yet accounted, at most 97
        cycles for twelve contexts (asserted by ``StartHoldBounded``). An epoch held at the port by an open epoch is
        accounted against the new track. After a time loss the start still waits for every old epoch at the port,
        at most 211 cycles with one epoch at the port and the gatherer at its slowest.
      - ``lane_unit`` (a start behind an open epoch with the gatherer stalled for 4,220 cycles, a restart behind a
-       time loss with the gatherer taking one entry in six cycles, and the 270 orders of A7).
+       time loss with the gatherer taking one entry in six cycles, and the 270 orders of A7), and ``top_hold`` at the
+       top level (a start on a lane that holds an epoch cut by a second epoch commit, with the measurement ring out of
+       room, granted within 17 cycles while the next epoch waited 61,731 cycles at the port).
    * - A10
      - low
      - The RTL run of ``top_lock`` placed the noise tap 4 chips from the prompt for every PRN. For PRNs 2, 3 and 4

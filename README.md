@@ -126,6 +126,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Figure | Measured | Target | Target that measures it |
 | --- | --- | --- | --- |
 | acquisition search, one C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums, end of capture to result record | 848,410 cycles | at most 2,000,000 | `make test T=acq_unit` |
+| the same job at the top level, all 41 bins and ten sums, pushed through the registers, records bit-exact | 848,371 search cycles in the result record (37.5 min with the build, peak 3.1 GB) | at most 2,000,000 | `make top-acq` |
 | acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%) | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
@@ -135,6 +136,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | lane start wait behind epochs outside a time loss, start behind an open epoch with the gatherer stalled for 4,220 cycles | 15 cycles | at most 97 (lane chapter) | `make test T=lane_unit` |
+| the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted within 17 cycles while the cut epoch's successor waited 61,731 cycles at the port | at most 97 (lane chapter) | `make test T=top_hold` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
 | all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped | no sample dropped over 50 ms | `make top-50ms` |
@@ -143,7 +145,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis, with the RAM wrappers' falling-edge stage: cells, setup slack at WC | 1,486,001 cells (156 macros, 232,757 flops), -4.4 ps (miss, on a lane's context RAM path) | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis on the final RTL: cells, setup slack at WC | 1,491,063 cells (156 macros, 232,831 flops), +107.0 ps | no negative slack at 2.604 ns | `make synth` |
 | `nen_fe` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC (sample clock: +16,725.3 ps, +62.7 and +29.0 ps) | +552.4 ps, +56.4 and +22.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
 | `nen_regs_chan` routed, second attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +892.5 ps, +53.0 and +36.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs_chan` |
 | `nen_epoch` routed, fourth attempt, with the falling-edge stage in the RAM wrapper: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +186.6 ps, +65.1 and +30.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
@@ -160,7 +162,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
-| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +192.8, +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
+| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 51 of the 52 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,428 line points, 99.1% of 1,764 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
@@ -198,9 +200,9 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The `top_lock` bit-sync run of `make top-lock-long` was made on the sources before the lane's start hold change.
-- `make top-acq` (the acquisition target job at the top level) has not been run to its end on the current scenario. An earlier build run with `+acq_target` gave the target job bit-exact at 848,371 search cycles before stopping on a bench error in a later job, since fixed. The target is met on the unit bench (`make test T=acq_unit`).
-- The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS` (`common_ram_asap7` for every macro shape of both wrappers, and `acq_fft`). Every other bench, the top level included, runs the behavioral arrays, which have no stage. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run.
-- The full design misses setup at WC by 4.4 ps after synthesis (`make synth`), on the half-period path from a lane's command register through the late check and the context RAM's arbiter into the RAM wrapper's falling-edge address stage. `nen_chctx` alone has +192.8 ps there (`make synth SYNTH_BLOCKS=nen_chctx`). Taking the write conditions out of the arbiter's address and data multiplexers gave the unit +286.1 ps but the full design -95.7 ps, so it was taken back. The fix left to make is a register in front of the context RAM, which costs the lane a cycle per context access. `nen_chctx` has not been laid out.
-- The unbounded start wait behind epochs (design review A9) was found by reading. Its fix and bounds are checked on `lane_unit` only, and the failing order has not been run at the top level.
+- The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS` (`common_ram_asap7` for every macro shape of both wrappers, and `acq_fft`). Every other bench, the top level included, runs the behavioral arrays, which have no stage. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
+- Codes of 3 to 5 chips: the lane chapter's tap rule places a chip before position 0 one period back, but a tap 4 chips behind chip 0 of a 3-chip code lies two periods back, where the C model's tap replica would read outside its code. No test runs a code shorter than 5 chips with such a tap.
+- The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
+- The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room, but that scenario was not run against the earlier hold rule, so it is not shown to fail on it (`lane_unit` is), and it does not hold the record path with AXI backpressure, which the DMA chapter gives as the only way the gatherer's output waits.
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change and before the unit took its sizes from `CFG`, and have not been repeated at full size.
