@@ -1,0 +1,3 @@
+// top: nen_lock_front
+rtl/nen_pkg.sv
+rtl/lock/nen_lock_front.sv
