@@ -459,8 +459,8 @@ layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cel
      - whole
      - 31,596
    * - ``nen_dma``
-     - whole
-     - 31,954
+     - whole, pins at one track on M4 to M7
+     - 34,850
    * - ``nen_lane_sched``
      - whole
      - 35,120
@@ -772,7 +772,14 @@ countdown register). With the current budgets the flow needs fewer cells, and th
      - global routing
      - overflow after 30 congestion iterations, mostly on M6 beside the record ports (``rec_i``, about 1,800 bits)
        and the AXI4 master's pins at the die edge, among the read data of the ring staging macros. Its pins now go
-       at one track on M4 to M7 (``NEN_WIDE_PORTS``). The second attempt has not been run.
+       at one track on M4 to M7 (``NEN_WIDE_PORTS``).
+   * - ``nen_dma``, second
+     - global routing
+     - overflow of 3,573 after 30 congestion iterations (1,713 on M6, 771 on M4), 1,424 of its 1,473 congested
+       regions within 20 um of the die's left edge, on the nets of ``rec_i``, ``lane_status_i``, ``dump_i`` and
+       ``cmd_status_o``. With the pins at one track on M4 to M7 (6,088 pins). Best figure: after clock tree
+       synthesis, with placement parasitics, setup +231.7 ps and hold +26.7 ps, the worst of both corners, with no
+       hold buffer inserted (34,850 cells after synthesis, 46,524 after clock tree synthesis, die 22,854 um2, 44%).
    * - ``nen_smem``, first
      - routed, 0 DRC violations
      - hold -4.0 ps at BC from ``staging_q[9]`` into the write data pin of its macro, after hold repair at 0 ps margin
@@ -797,6 +804,13 @@ pin half a period of hold margin for no added latency. The second attempt of ``n
 stage. The wrapper now loads it from its inputs on the rising edge, and the ring was not laid out again after that
 change. The fourth attempt of ``nen_epoch`` ran on the current wrapper and routed with no miss, with +30.6 ps of hold
 at BC.
+
+The second attempt of ``nen_dma`` ran with its pins at one track on M4 to M7 and stopped in global routing again,
+43 minutes in, with a peak of 1.3 GB. Spreading the pins over four layers was not enough. The overflow sits in a
+strip along the left edge, between the pins of the record, lane status and dump inputs and the intake logic and ring
+staging macros behind them. Clock tree synthesis had met setup and hold at both corners with no hold buffer.
+The DMA is therefore a miss with those figures. What is left to try is a floorplan that keeps the staging macros
+away from the port edges, or a smaller die utilization, and neither was run.
 
 .. list-table:: Code RAM before the falling-edge stage, second attempt (``make pnr BLOCK=nen_code_ram``, whole,
    stopped in clock tree synthesis)
