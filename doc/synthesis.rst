@@ -470,16 +470,42 @@ layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cel
    * - ``nen_chctx``
      - lane sub-unit, with its loader, write-back, epoch, status and context RAM (``rtl/nen_chctx.f``), at
        ``NEN_CFG_SMALL``
-     - 46,924 at full size
+     - 46,924 at full size, 36,483 at ``NEN_CFG_SMALL``
    * - ``nen_lock``
-     - at ``NEN_CFG_SMALL``
-     - 55,270 at full size
+     - as its four sub-units below, each at full size
+     - 55,270
+   * - ``nen_lock_core``
+     - lock sub-unit, with its front, update, post, state RAM and record queue (``rtl/nen_lock_core.f``)
+     - 30,420
+   * - ``nen_lock_regs``
+     - lock sub-unit, the tracking registers and their AXI4-Lite slave (``rtl/nen_lock_regs.f``)
+     - 27,441
+   * - ``nen_lock_front``
+     - lock sub-unit, the power terms (``rtl/nen_lock_front.f``), also inside ``nen_lock_core``
+     - 12,661
+   * - ``nen_lock_post``
+     - lock sub-unit, C/N0 and the lock indicator in the log domain (``rtl/nen_lock_post.f``), also inside
+       ``nen_lock_core``
+     - 6,553
    * - ``nen_acq``
      - as its sub-units, listed in the acquisition table below
      - 378,363 at full size, 299,852 at ``NEN_CFG_SMALL``
 
-The lane's code generator is laid out as ``nen_code``. Its two output FIFOs (about 17,700 cells) belong to neither
-sub-unit and are not laid out on their own. The ``nen_code_ram`` and ``nen_fe`` counts are the synthesis steps of their layout runs. The code RAM
+The lane's code generator is laid out as ``nen_code``. The lane's two output FIFOs (``u_dumps`` and ``u_latches``,
+about 17,700 cells) sit in the lane's own logic and belong to neither sub-unit, so they are not laid out. The only
+build file that holds them at their real widths is ``rtl/nen_lane.f``, the whole lane, which stays past 40,000 cells
+at ``NEN_CFG_SMALL`` (its sub-units alone add up to about 80,000). ``rtl/nen_common.f`` does name ``nen_fifo_sync``
+as a top, but the flow passes no parameter other than ``CFG``, so it would lay out the FIFO's default of four 32-bit
+words instead of the 544-bit dump records.
+
+The lock unit is laid out as its four sub-units, each from a build file that names it as top. The core instantiates
+the front and post stages, so those two are laid out alone and again inside the core. The cell counts of the table
+were measured with ``make synth SYNTH_BLOCKS="nen_lock_front nen_lock_post nen_lock_regs nen_lock_core"``, and the
+``NEN_CFG_SMALL`` count of ``nen_chctx`` with ``make synth SYNTH_BLOCKS=nen_chctx CFG=NEN_CFG_SMALL`` on the sources
+in which the context control registers its late, channel and range checks ahead of the context RAM arbiter (+269.9
+ps at WC, worst path from ``epoch_valid_i`` into the write-data stage of the context RAM).
+
+The ``nen_code_ram`` and ``nen_fe`` counts are the synthesis steps of their layout runs. The code RAM
 took its write flag and data from the host port alone (4,177 cells before, in the unit builds above) and then gained
 its falling-edge input stage, which has since moved into the RAM wrappers.
 
@@ -594,7 +620,7 @@ Some parts of the unit have no build of their own and are not laid out:
 
 The paths between the sub-units are timed only in the synthesis of the whole unit.
 
-.. list-table:: Routed blocks (``make pnr BLOCK=<unit>``, each whole). Slack in ps.
+.. list-table:: Routed blocks (``make pnr BLOCK=<unit>``, each whole unless named otherwise). Slack in ps.
    :header-rows: 1
 
    * - block
@@ -701,12 +727,21 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 72.8 and 32.6
      - 0, 0
      - 30 min, 6.6 GB
+   * - ``nen_lock_post``
+     - 6,553
+     - 7,384
+     - 3,176 um2, 43%
+     - 845.6 and 1,228.7
+     - 39.6 and 28.9
+     - 0, 0
+     - 20 min, 3.6 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
 hold +62.7 and +29.0 ps, WC and BC). The run times are wall time at ``NUM_CORES=2`` (``nen_code``, ``nen_dump_merge``,
-``nen_regs``) or ``NUM_CORES=3`` on a machine shared with simulation builds, without the minutes a run was held
-stopped to keep two detailed routes from running at once. The peak is that of detailed routing, about 0.4 GB per thousand cells.
+``nen_regs``), ``NUM_CORES=3``, or ``NUM_CORES=4`` (the lock sub-units and ``nen_chctx``) on a machine shared with
+simulation builds and synthesis, without the minutes a run was held stopped to keep two detailed routes from running
+at once. The peak is that of detailed routing, about 0.4 GB per thousand cells.
 
 The worst routed paths:
 
@@ -737,6 +772,9 @@ The worst routed paths:
   ring's free flags.
 * ``nen_code_ram``: setup from the falling-edge write-data stage (``ram_wdata_q``) into a macro's write-data pin,
   in half a period, and hold from the access stage's port number into the read port register.
+* ``nen_lock_post``: setup from the threshold input ``cfg_i`` through the lock decision's compare into
+  ``result_o``, a path from input to output that takes both port budgets, and hold from the ``result_i`` input into
+  the first stage register.
 
 ``nen_regs_chan`` was the second attempt, with the current port budgets. That run was stopped in
 detailed routing once, and the flow was then taken on from the global route it had saved, so its run time adds the
