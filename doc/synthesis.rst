@@ -735,6 +735,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 39.6 and 28.9
      - 0, 0
      - 20 min, 3.6 GB
+   * - ``nen_lock_front``
+     - 12,661
+     - 13,536
+     - 5,009 um2, 42%
+     - 995.9 and 1,865.6
+     - 37.2 and 24.9
+     - 0, 0
+     - 28 min, 5.1 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -775,6 +783,8 @@ The worst routed paths:
 * ``nen_lock_post``: setup from the threshold input ``cfg_i`` through the lock decision's compare into
   ``result_o``, a path from input to output that takes both port budgets, and hold from the ``result_i`` input into
   the first stage register.
+* ``nen_lock_front``: setup through the 16 x 16 squaring of a scaled tap value (``value3_q`` into ``square4_q``), hold
+  from the ``dump_i`` input into its first stage register.
 
 ``nen_regs_chan`` was the second attempt, with the current port budgets. That run was stopped in
 detailed routing once, and the flow was then taken on from the global route it had saved, so its run time adds the
