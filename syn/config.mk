@@ -51,9 +51,9 @@ export PLACE_DENSITY = $(NEN_DENSITY)
 
 # PINS
 # Blocks whose ports crowd two tracks on M4 and M5 around their die (the dump merge takes every
-# lane's dump bus, the epoch gatherer every lane's latches, the DMA every record port) place their
-# pins at one track on M4 to M7.
-NEN_WIDE_PORTS = nen_dump_merge nen_epoch nen_dma
+# lane's dump bus, the epoch gatherer every lane's latches, the DMA every record port, the context
+# control a whole pass state in and out) place their pins at one track on M4 to M7.
+NEN_WIDE_PORTS = nen_dump_merge nen_epoch nen_dma nen_chctx
 ifneq ($(filter $(NEN_BLOCK),$(NEN_WIDE_PORTS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
