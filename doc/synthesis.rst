@@ -828,6 +828,10 @@ countdown register). With the current budgets the flow needs fewer cells, and th
        ``cmd_status_o``. With the pins at one track on M4 to M7 (6,088 pins). Best figure: after clock tree
        synthesis, with placement parasitics, setup +231.7 ps and hold +26.7 ps, the worst of both corners, with no
        hold buffer inserted (34,850 cells after synthesis, 46,524 after clock tree synthesis, die 22,854 um2, 44%).
+   * - ``nen_chctx`` at ``NEN_CFG_SMALL``, first
+     - pin placement
+     - 5,623 pins for 5,468 places at two tracks on M4 and M5 around a die of 531 um perimeter. Its pins now go at
+       one track on M4 to M7 (``NEN_WIDE_PORTS``).
    * - ``nen_smem``, first
      - routed, 0 DRC violations
      - hold -4.0 ps at BC from ``staging_q[9]`` into the write data pin of its macro, after hold repair at 0 ps margin
