@@ -604,12 +604,24 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
      - none
      - 1,486.4
      - ``make synth SYNTH_BLOCKS=nen_acq_record``
+   * - ``nen_acq_fft_stage``
+     - one butterfly of the FFT engine with its delay line
+     - defaults
+     - 1,557
+     - none
+     - 1,430.6
+     - ``make synth SYNTH_BLOCKS=nen_acq_fft_stage``
 
 Two sub-units are past the 40,000 cells of one layout at full size. The FFT engine takes ``CFG``, so
 ``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`` builds the 1,024-point engine from ``rtl/nen_acq_fft.f``.
 That run has not been made, so whether the reduced engine fits one layout is open. The peak search is
 just past the limit, and 6,592 of its 7,581 flops are the bin table (64 entries of 103 bits). The FFT engine took
 17 minutes to synthesize on one core, every other sub-unit less than three.
+
+The FFT engine also has a build file for its stage module alone (``rtl/nen_acq_fft_stage.f``). The flow passes no
+parameter other than ``CFG``, so the stage is built at its defaults, a one-word delay and no rotation, which is the
+first stage of the inverse transform. The long delay lines of the first stages, which map onto macros, and the twiddle
+multipliers are not in it.
 
 Some parts of the unit have no build of their own and are not laid out:
 
