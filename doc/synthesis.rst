@@ -755,6 +755,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 37.2 and 24.9
      - 0, 0
      - 28 min, 5.1 GB
+   * - ``nen_acq_fft_stage``, at its default parameters
+     - 1,557
+     - 1,686
+     - 612 um2, 41%
+     - 1,378.6 and 1,758.3
+     - 82.5 and 49.5
+     - 0, 0
+     - 5 min, 1.8 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -797,6 +805,8 @@ The worst routed paths:
   the first stage register.
 * ``nen_lock_front``: setup through the 16 x 16 squaring of a scaled tap value (``value3_q`` into ``square4_q``), hold
   from the ``dump_i`` input into its first stage register.
+* ``nen_acq_fft_stage``: setup from the ``in_re_i`` input through the butterfly's sum into the output register,
+  hold from ``step_i`` into the output register's enable.
 
 ``nen_regs_chan`` was the second attempt, with the current port budgets. That run was stopped in
 detailed routing once, and the flow was then taken on from the global route it had saved, so its run time adds the
