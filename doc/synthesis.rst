@@ -16,11 +16,11 @@ scripts installation with Yosys, OpenROAD and KLayout on the path. Results go to
 
 .. code-block:: sh
 
-   make synth                                # full design, about 170 min
-   make synth SYNTH_BLOCKS="nen_fe nen_smem" # chosen unit builds only
-   make pnr BLOCK=nen_fe NUM_CORES=4         # one block to routed layout
-   make pnr BLOCK=nen_lock CFG=NEN_CFG_SMALL # one block at a reduced configuration
-   make gate                                 # gate-level checks of the reduced top
+   make synth                                 # full design, about 170 min
+   make synth SYNTH_BLOCKS="nen_fe nen_smem"  # chosen unit builds only
+   make pnr BLOCK=nen_fe NUM_CORES=4          # one block to routed layout
+   make pnr BLOCK=nen_chctx CFG=NEN_CFG_SMALL # one block at a reduced configuration
+   make gate                                  # gate-level checks of the reduced top
 
 ``NUM_CORES`` defaults to the number of processors. ``make pnr`` runs outside the per-landing CI, because a block of
 30,000 cells takes about an hour and a half on four cores.
@@ -417,9 +417,9 @@ Layout of the units
 -------------------
 
 Every unit is laid out with the one flow configuration and constraint file, each as ``make pnr BLOCK=<unit>``. The
-runs go as a queue, smallest first, one at a time on two cores, because detailed routing needs about 10 GB per
-30,000 cells and shares the machine with simulation builds. A lane (about 104,000 cells) is too large for one
-layout, so it goes as its two sub-units. The acquisition unit (about 378,000 cells, and about 300,000 at
+runs go as a queue, one detailed route at a time on two to four cores, because detailed routing needs about 10 GB
+per 30,000 cells and shares the machine with simulation builds. A lane (about 104,000 cells) is too large for one
+layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) as its four. The acquisition unit (about 378,000 cells, and about 300,000 at
 ``NEN_CFG_SMALL``) goes as its sub-units (see below).
 
 .. list-table:: How each block is laid out
