@@ -763,6 +763,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 82.5 and 49.5
      - 0, 0
      - 5 min, 1.8 GB
+   * - ``nen_acq_ncoh``
+     - 5,889 (4 macros)
+     - 9,499
+     - 37,657 um2, 40%
+     - 412.2 and 602.7
+     - 30.9 and 25.0
+     - 0, 0
+     - 19 min, 6.1 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -807,6 +815,9 @@ The worst routed paths:
   from the ``dump_i`` input into its first stage register.
 * ``nen_acq_fft_stage``: setup from the ``in_re_i`` input through the butterfly's sum into the output register,
   hold from ``step_i`` into the output register's enable.
+* ``nen_acq_ncoh``: setup from the transform size input ``log2_points_i`` into the falling-edge address stage of the
+  sums RAM (``u_sums.u_ram.g_macro.ram_addr_q``), in half a period, and hold from the ``in_index_i`` input into its
+  tag register.
 
 ``nen_regs_chan`` was the second attempt, with the current port budgets. That run was stopped in
 detailed routing once, and the flow was then taken on from the global route it had saved, so its run time adds the
