@@ -775,7 +775,7 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
 hold +62.7 and +29.0 ps, WC and BC). The run times are wall time at ``NUM_CORES=2`` (``nen_code``, ``nen_dump_merge``,
-``nen_regs``), ``NUM_CORES=3``, or ``NUM_CORES=4`` (the lock sub-units and ``nen_chctx``) on a machine shared with
+``nen_regs``), ``NUM_CORES=3``, or ``NUM_CORES=4`` (the rows from ``nen_lock_post`` down) on a machine shared with
 simulation builds and synthesis, without the minutes a run was held stopped to keep two detailed routes from running
 at once. The peak is that of detailed routing, about 0.4 GB per thousand cells.
 
