@@ -771,13 +771,23 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 30.9 and 25.0
      - 0, 0
      - 19 min, 6.1 GB
+   * - ``nen_acq_coh``
+     - 7,208 (20 macros)
+     - 11,003
+     - 39,209 um2, 41%
+     - 251.3 and 519.1
+     - 56.2 and 21.1
+     - 0, 0
+     - 30 min, 11.4 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
 hold +62.7 and +29.0 ps, WC and BC). The run times are wall time at ``NUM_CORES=2`` (``nen_code``, ``nen_dump_merge``,
 ``nen_regs``), ``NUM_CORES=3``, or ``NUM_CORES=4`` (the rows from ``nen_lock_post`` down) on a machine shared with
 simulation builds and synthesis, without the minutes a run was held stopped to keep two detailed routes from running
-at once. The peak is that of detailed routing, about 0.4 GB per thousand cells.
+at once. The peak is that of detailed routing, about 0.4 GB per thousand cells for a block of standard cells. It
+follows the die rather than the cells, so a block whose macros set its die needs more. ``nen_acq_coh`` took 11.4 GB
+for 11,003 cells on a die of 39,209 um2.
 
 The worst routed paths:
 
@@ -818,6 +828,8 @@ The worst routed paths:
 * ``nen_acq_ncoh``: setup from the transform size input ``log2_points_i`` into the falling-edge address stage of the
   sums RAM (``u_sums.u_ram.g_macro.ram_addr_q``), in half a period, and hold from the ``in_index_i`` input into its
   tag register.
+* ``nen_acq_coh``: the same path as ``nen_acq_ncoh``, from ``log2_points_i`` into the address stage of its sums
+  RAM, and hold from the stage index register into the ``out_index_o`` register.
 
 ``nen_regs_chan`` was the second attempt, with the current port budgets. That run was stopped in
 detailed routing once, and the flow was then taken on from the global route it had saved, so its run time adds the
