@@ -1201,10 +1201,11 @@ the third epoch word (``0x98``) does not read as the first.
 
 Runs not made:
 
-* ``make pnr`` of ``nen_chctx`` and the acquisition sub-units, the second attempt of ``nen_dma``, and
-  ``nen_lock`` at ``NEN_CFG_SMALL`` to its end. That configuration leaves the lock unit at 50,054 cells, and its first
-  attempt was stopped in detailed routing, after clock tree synthesis and global routing, to leave the machine's
-  memory to another block.
+* ``make pnr`` of ``nen_lock_core`` and ``nen_lock_regs``, of ``nen_smem`` on the current RAM wrapper, of
+  ``nen_acq_peak`` whole, and of ``nen_acq_wipe``, ``nen_acq_replica``, ``nen_acq_record``, ``nen_acq_capture``,
+  ``nen_acq_regs`` and ``nen_acq_spec``, for lack of machine time. An earlier attempt of ``nen_lock`` at
+  ``NEN_CFG_SMALL`` (50,054 cells) was stopped in detailed routing to leave the machine's memory to another block,
+  and it is not taken up again now that the unit is laid out as its sub-units.
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
 * ``make gate-track`` in its current form (Verilator, then make), and both gate-level runs on the sources with the
   acquisition registers' replica check.
