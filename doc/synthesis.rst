@@ -419,8 +419,8 @@ Layout of the units
 Every unit is laid out with the one flow configuration and constraint file, each as ``make pnr BLOCK=<unit>``. The
 runs go as a queue, one detailed route at a time on two to four cores, because detailed routing needs about 10 GB
 per 30,000 cells and shares the machine with simulation builds. A lane (about 104,000 cells) is too large for one
-layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) as its four. The acquisition unit (about 378,000 cells, and about 300,000 at
-``NEN_CFG_SMALL``) goes as its sub-units (see below).
+layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) as its four. The acquisition unit
+(about 378,000 cells, and about 300,000 at ``NEN_CFG_SMALL``) goes as its sub-units (see below).
 
 .. list-table:: How each block is laid out
    :header-rows: 1
@@ -870,9 +870,9 @@ countdown register). With the current budgets the flow needs fewer cells, and th
      - global routing
      - overflow of 3,573 after 30 congestion iterations (1,713 on M6, 771 on M4), 1,424 of its 1,473 congested
        regions within 20 um of the die's left edge, on the nets of ``rec_i``, ``lane_status_i``, ``dump_i`` and
-       ``cmd_status_o``. With the pins at one track on M4 to M7 (6,088 pins). Best figure: after clock tree
-       synthesis, with placement parasitics, setup +231.7 ps and hold +26.7 ps, the worst of both corners, with no
-       hold buffer inserted (34,850 cells after synthesis, 46,524 after clock tree synthesis, die 22,854 um2, 44%).
+       ``cmd_status_o``. The 6,088 pins were at one track on M4 to M7. Best figure: after clock tree synthesis,
+       with placement parasitics, setup +231.7 ps and hold +26.7 ps, the worst over both corners, with no hold
+       buffer inserted (34,850 cells after synthesis, 46,524 after clock tree synthesis, die 22,854 um2, 44%).
    * - ``nen_chctx`` at ``NEN_CFG_SMALL``, first
      - pin placement
      - 5,623 pins for 5,468 places at two tracks on M4 and M5 around a die of 531 um perimeter. Its pins now go at
@@ -907,7 +907,7 @@ The second attempt of ``nen_dma`` ran with its pins at one track on M4 to M7 and
 strip along the left edge, between the pins of the record, lane status and dump inputs and the intake logic and ring
 staging macros behind them. Clock tree synthesis had met setup and hold at both corners with no hold buffer.
 The DMA is therefore a miss with those figures. What is left to try is a floorplan that keeps the staging macros
-away from the port edges, or a smaller die utilization, and neither was run.
+away from the port edges, or a lower utilization, and neither was run.
 
 .. list-table:: Code RAM before the falling-edge stage, second attempt (``make pnr BLOCK=nen_code_ram``, whole,
    stopped in clock tree synthesis)
