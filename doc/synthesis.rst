@@ -789,6 +789,11 @@ at once. The peak is that of detailed routing, about 0.4 GB per thousand cells f
 follows the die rather than the cells, so a block whose macros set its die needs more. ``nen_acq_coh`` took 11.4 GB
 for 11,003 cells on a die of 39,209 um2.
 
+The rows from ``nen_lock_post`` down were run on the sources in which the context control registers its late check
+ahead of the context RAM arbiter, with the build files of the lock sub-units and the FFT stage, and none of their
+units has changed since. The second ``nen_dma`` attempt ran on the sources just before that change, which did not
+touch the DMA.
+
 The worst routed paths:
 
 * ``nen_code``: setup from the response ready input into the response register, hold in its in-flight counter.
