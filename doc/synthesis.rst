@@ -1211,6 +1211,10 @@ Runs not made:
   ``nen_acq_regs`` and ``nen_acq_spec``, for lack of machine time. An earlier attempt of ``nen_lock`` at
   ``NEN_CFG_SMALL`` (50,054 cells) was stopped in detailed routing to leave the machine's memory to another block,
   and it is not taken up again now that the unit is laid out as its sub-units.
+* The end of the second ``make pnr`` attempt of ``nen_chctx`` at ``NEN_CFG_SMALL``, with its pins at one track on M4
+  to M7. Clock tree synthesis met hold with no buffer and global routing had no overflow, with +153.0 ps of setup
+  and +35.7 ps of hold, the worst over both corners (43,265 cells, die 17,615 um2, 43%). Detailed routing was still
+  running, with 14,122 violations after its first iteration.
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
 * ``make gate-track`` in its current form (Verilator, then make), and both gate-level runs on the sources with the
   acquisition registers' replica check.
