@@ -146,18 +146,6 @@ Each figure names the make target that measured it. Targets are the requirements
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
 | full design `nen_top` after synthesis on the final RTL: cells, setup slack at WC | 1,491,063 cells (156 macros, 232,831 flops), +107.0 ps | no negative slack at 2.604 ns | `make synth` |
-| `nen_fe` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC (sample clock: +16,725.3 ps, +62.7 and +29.0 ps) | +552.4 ps, +56.4 and +22.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_fe` |
-| `nen_regs_chan` routed, second attempt: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +892.5 ps, +53.0 and +36.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs_chan` |
-| `nen_epoch` routed, fourth attempt, with the falling-edge stage in the RAM wrapper: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +186.6 ps, +65.1 and +30.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_epoch` |
-| `nen_smem` routed, second attempt, with the falling-edge stage in the RAM wrapper: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +531.2 ps, +51.4 and +36.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_smem` |
-| `nen_time` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +913.4 ps, +51.0 and +19.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_time` |
-| `nen_lane_sched` routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +367.2 ps, +41.3 and +27.5 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_lane_sched` |
-| `nen_loop` routed, with the RAM wrappers' falling-edge stage: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +271.0 ps, +46.8 and +23.8 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_loop` |
-| `nen_corr` (lane sub-unit) routed: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +580.0 ps, +63.0 and +37.3 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_corr` |
-| `nen_regs` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,404.0 ps, +60.1 and +37.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_regs` |
-| `nen_dump_merge` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,009.6 ps, +100.0 and +44.1 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_dump_merge` |
-| `nen_code` routed with the current port budgets: setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +1,433.1 ps, +67.4 and +30.4 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_code` |
-| `nen_code_ram` routed, third attempt (falling-edge input stage): setup slack at WC, hold slack at WC and BC, unrouted nets, DRC | +667.1 ps, +72.8 and +32.6 ps, 0, 0 | no negative slack, no DRC | `make pnr BLOCK=nen_code_ram` |
 | synthesis setup slack at WC: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
@@ -173,7 +161,51 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
-Of the units, `nen_code`, `nen_code_ram`, `nen_dump_merge`, `nen_regs`, `nen_regs_chan`, `nen_fe`, `nen_time`, `nen_lane_sched`, `nen_corr`, `nen_loop`, `nen_smem` and `nen_epoch` (the last two in their second and fourth attempts, with the RAM wrapper's falling-edge stage) are routed with no miss with the current constraints. The first `nen_dma` layout stopped in global routing. `nen_chctx`, `nen_lock` and the acquisition sub-units have not been laid out (known issues).
+## Layouts
+
+Each unit is laid out whole by `make pnr BLOCK=<unit>` from the one flow configuration and constraint file, or as
+its sub-units or at `NEN_CFG_SMALL` where it is past 40,000 cells. A routed block has every net routed, no router DRC
+violation and no negative setup or hold slack at WC and BC (slack in ps). The synthesis chapter gives each run's
+sources, run time and worst paths. Rows marked not run were left for lack of machine time in the session that made
+the other layouts, and the two misses are listed under known issues.
+
+| Unit | Routed in | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted, DRC | Notes |
+| --- | --- | --- | --- | --- | --- |
+| `nen_fe` | `make pnr BLOCK=nen_fe` | +552.4 / +1,660.0 | +56.4 / +22.1 | 0, 0 | Sample clock setup +16,725.3 / +16,706.5, hold +62.7 / +29.0. |
+| `nen_smem` | `make pnr BLOCK=nen_smem` | +531.2 / +951.4 | +51.4 / +36.4 | 0, 0 | Routed on the RAM wrapper as first built, with the read row register loaded from the stage. Not routed again on the current wrapper (machine time). |
+| `nen_code` | `make pnr BLOCK=nen_code` | +1,433.1 / +1,783.7 | +67.4 / +30.4 | 0, 0 | |
+| `nen_code_ram` | `make pnr BLOCK=nen_code_ram` | +667.1 / +977.2 | +72.8 / +32.6 | 0, 0 | Third attempt. |
+| `nen_lane` | as `nen_corr`, `nen_chctx` and `nen_code` | | | | 103,838 cells, too large for one layout. |
+| lane output FIFOs (`u_dumps`, `u_latches` in `nen_lane`) | not routed | | | | About 17,700 cells in the lane's own logic. The only build file that holds them at their widths is `rtl/nen_lane.f`, past 40,000 cells even at `NEN_CFG_SMALL`. `nen_fifo_sync` from `rtl/nen_common.f` would be laid out at its 32-bit default, because the flow passes only `CFG`. |
+| `nen_corr` | `make pnr BLOCK=nen_corr` | +580.0 / +1,198.8 | +63.0 / +37.3 | 0, 0 | |
+| `nen_chctx` | `make pnr BLOCK=nen_chctx CFG=NEN_CFG_SMALL` (second attempt still in detailed routing) | +153.0 after global routing | +35.7 after global routing | not yet routed | 36,483 cells at `NEN_CFG_SMALL`, with the registered late check. The first attempt stopped in pin placement (5,623 pins for 5,468 places at two tracks on M4 and M5), so its pins now go at one track on M4 to M7. The second met hold after clock tree synthesis with no buffer and global routing with no overflow (43,265 cells, die 17,615 um2, 43%). Slack is the worst over both corners with estimated parasitics. |
+| `nen_lane_sched` | `make pnr BLOCK=nen_lane_sched` | +367.2 / +1,464.8 | +41.3 / +27.5 | 0, 0 | |
+| `nen_dump_merge` | `make pnr BLOCK=nen_dump_merge` | +1,009.6 / +1,325.7 | +100.0 / +44.1 | 0, 0 | |
+| `nen_loop` | `make pnr BLOCK=nen_loop` | +271.0 / +823.7 | +46.8 / +23.8 | 0, 0 | |
+| `nen_lock` | as its four sub-units | | | | 55,270 cells. |
+| `nen_lock_core` | not routed | | | | 30,420 cells and 15 macros. Not run (machine time). |
+| `nen_lock_regs` | not routed | | | | 27,441 cells. Not run (machine time). |
+| `nen_lock_front` | `make pnr BLOCK=nen_lock_front` | +995.9 / +1,865.6 | +37.2 / +24.9 | 0, 0 | 12,661 cells, 13,536 after the flow. Also inside `nen_lock_core`. |
+| `nen_lock_post` | `make pnr BLOCK=nen_lock_post` | +845.6 / +1,228.7 | +39.6 / +28.9 | 0, 0 | 6,553 cells, 7,384 after the flow. Also inside `nen_lock_core`. |
+| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +186.6 / +582.6 | +65.1 / +30.6 | 0, 0 | Fourth attempt. |
+| `nen_time` | `make pnr BLOCK=nen_time` | +913.4 / +1,359.2 | +51.0 / +19.4 | 0, 0 | |
+| `nen_time_entry` | not routed | | | | No build file of its own (second top of `rtl/nen_time.f`). It is placed in `nen_top`, outside every routed block. |
+| `nen_dma` | `make pnr BLOCK=nen_dma` (miss) | +231.7 after clock tree synthesis | +26.7 after clock tree synthesis | not routed | Both attempts stopped in global routing. The second had its pins at one track on M4 to M7 and an overflow of 3,573 along the die edge of the record, lane status and dump inputs. Slack is the worst over both corners with placement parasitics. |
+| `nen_regs` | `make pnr BLOCK=nen_regs` | +1,404.0 / +1,769.1 | +60.1 / +37.4 | 0, 0 | |
+| `nen_regs_chan` | `make pnr BLOCK=nen_regs_chan` | +892.5 / +1,655.4 | +53.0 / +36.5 | 0, 0 | Second attempt. |
+| `nen_acq` | as its sub-units | | | | 378,363 cells, 299,852 at `NEN_CFG_SMALL`. |
+| `nen_acq_fft` | as its stage module | | | | 144,169 cells. |
+| `nen_acq_fft_stage` | `make pnr BLOCK=nen_acq_fft_stage` | +1,378.6 / +1,758.3 | +82.5 / +49.5 | 0, 0 | 1,557 cells, 1,686 after the flow. Built at its default parameters (one-word delay, no rotation), which is the first stage of the inverse transform. |
+| `nen_acq_ncoh` | `make pnr BLOCK=nen_acq_ncoh` | +412.2 / +602.7 | +30.9 / +25.0 | 0, 0 | 5,889 cells and 4 macros, 9,499 after the flow. |
+| `nen_acq_coh` | `make pnr BLOCK=nen_acq_coh` | +251.3 / +519.1 | +56.2 / +21.1 | 0, 0 | 7,208 cells and 20 macros, 11,003 after the flow. |
+| `nen_acq_wipe` | not routed | | | | 7,301 cells and 4 macros. Not run (machine time). |
+| `nen_acq_replica` | not routed | | | | 7,604 cells. Not run (machine time). |
+| `nen_acq_record` | not routed | | | | 8,173 cells. Not run (machine time). |
+| `nen_acq_capture` | not routed | | | | 9,581 cells at `NEN_CFG_SMALL`. Not run (machine time). |
+| `nen_acq_regs` | not routed | | | | 10,687 cells at `NEN_CFG_SMALL`. Not run (machine time). |
+| `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
+| `nen_acq_peak` | not routed | | | | 42,453 cells, past 40,000 and without `CFG`. Not run (machine time), so whether it fits one layout is open. |
+| `nen_top` | not routed | | | | 1,491,063 cells, too large for one layout. `make synth` gives +107.0 ps setup at WC. |
 
 ## Known issues
 
@@ -187,13 +219,12 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `.ci/run` took 39 minutes on three processors and 55 minutes on two, on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
-- The second `nen_smem` layout (`make pnr BLOCK=nen_smem`) was routed on the RAM wrapper as first built with its falling-edge stage, which loaded the read row register from the stage. The wrapper now loads that register from its inputs on the rising edge, and the ring was not laid out again after that change (`nen_epoch`, `nen_loop` ran on the current wrapper).
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Not laid out yet: `nen_chctx` (at full size or at `NEN_CFG_SMALL`, whose two output FIFOs with those of `nen_corr`, about 17,700 cells, are in neither sub-unit), `nen_lock` (50,054 cells even at `NEN_CFG_SMALL`, past the 40,000 of one layout; its first attempt at that size was stopped in detailed routing to leave memory for another block), the second attempt of `nen_dma` with its pins on four layers, and the acquisition sub-units. Detailed routing takes 35 to 65 minutes and 11 to 13 GB for 25,000 to 40,000 cells at `NUM_CORES=3`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` on the current wrapper, `nen_acq_peak` (42,453 cells, so whether it fits one layout is open) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and the current `gate-track` recipe, which runs Verilator and make one after the other, has not yet run on it. The build of record lost its Verilator process to the kernel's out-of-memory handler during the C++ compilation, which the make it had started then finished.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
