@@ -114,12 +114,13 @@ top-level build `dv/cover/nen_top_coverage.vlt` keeps coverage to `rtl/top`, `rt
 because instrumenting every file more than doubled its C++ compile (2,409 against 863 processor seconds), while a unit
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
-On a clean clone of the submitted RTL and testbench (an empty build folder and an empty HOME) `.ci/run` passed in
-55 minutes (3,327 s) pinned to two processors (`taskset -c 6,7`) while layouts and a full synthesis used the others:
-`make test` 62 passed with `top_notch_near` listed, `make mutants` 32 killed, 2 waived and 4 proved, and
-`make coverage` 99.5% of 1,428 line points, 99.1% of 1,764 branch points and 20 of 20 cover points. A version with a
-changed context RAM arbiter, since taken back, passed in 39 minutes (2,365 s) on three processors of the same loaded
-machine with the same figures. `.ci/run` prints no time per target, and it has not been timed on an idle machine.
+On a clean clone of the RTL and testbench submitted here (an empty build folder and an empty HOME) `.ci/run` passed in
+44 minutes (2,629 s) pinned to four processors (`taskset -c 4-7`) while a layout and the long top-level runs used the
+others: `make test` 65 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed,
+2 waived and 4 proved, and `make coverage` 99.5% of 1,431 line points, 99.1% of 1,772 branch points and 20 of 20
+cover points. The commits after that run change only documents, `syn/config.mk` and five new build files of
+sub-units, which `make lint` and `make elab` were run on. `.ci/run` prints no time per target, and it has not been
+timed on an idle machine.
 
 ## Measured results
 
@@ -220,7 +221,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24.
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `.ci/run` took 39 minutes on three processors and 55 minutes on two, on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
+- `.ci/run` took 44 minutes on four processors and, in an earlier version, 55 minutes on two, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, and no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
