@@ -1213,8 +1213,10 @@ Runs not made:
   and it is not taken up again now that the unit is laid out as its sub-units.
 * The end of the second ``make pnr`` attempt of ``nen_chctx`` at ``NEN_CFG_SMALL``, with its pins at one track on M4
   to M7. Clock tree synthesis met hold with no buffer and global routing had no overflow, with +153.0 ps of setup
-  and +35.7 ps of hold, the worst over both corners (43,265 cells, die 17,615 um2, 43%). Detailed routing was still
-  running, with 14,122 violations after its first iteration.
+  and +35.7 ps of hold, the worst over both corners (43,265 cells, die 17,615 um2, 43%). Its detailed routing was
+  ended with the job that ran it, after 2,170 violations in its second iteration, with no fault of the block. A run
+  of the same sources from the start reached the same figures up to global routing and was in the second iteration
+  of detailed routing (2,033 violations) when the machine time ran out, so the block has no routed figure.
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
 * ``make gate-track`` in its current form (Verilator, then make), and both gate-level runs on the sources with the
   acquisition registers' replica check.

@@ -181,7 +181,7 @@ the other layouts, and the two misses are listed under known issues.
 | `nen_lane` | as `nen_corr`, `nen_chctx` and `nen_code` | | | | 103,838 cells, too large for one layout. |
 | lane output FIFOs (`u_dumps`, `u_latches` in `nen_lane`) | not routed | | | | About 17,700 cells in the lane's own logic. The only build file that holds them at their widths is `rtl/nen_lane.f`, past 40,000 cells even at `NEN_CFG_SMALL`. `nen_fifo_sync` from `rtl/nen_common.f` would be laid out at its 32-bit default, because the flow passes only `CFG`. |
 | `nen_corr` | `make pnr BLOCK=nen_corr` | +580.0 / +1,198.8 | +63.0 / +37.3 | 0, 0 | |
-| `nen_chctx` | `make pnr BLOCK=nen_chctx CFG=NEN_CFG_SMALL` (second attempt still in detailed routing) | +153.0 after global routing | +35.7 after global routing | not yet routed | 36,483 cells at `NEN_CFG_SMALL`, with the registered late check. The first attempt stopped in pin placement (5,623 pins for 5,468 places at two tracks on M4 and M5), so its pins now go at one track on M4 to M7. The second met hold after clock tree synthesis with no buffer and global routing with no overflow (43,265 cells, die 17,615 um2, 43%). Slack is the worst over both corners with estimated parasitics. |
+| `nen_chctx` | `make pnr BLOCK=nen_chctx CFG=NEN_CFG_SMALL` (second attempt not finished, in detailed routing when machine time ran out) | +153.0 after global routing | +35.7 after global routing | not yet routed | 36,483 cells at `NEN_CFG_SMALL`, with the registered late check. The first attempt stopped in pin placement (5,623 pins for 5,468 places at two tracks on M4 and M5), so its pins now go at one track on M4 to M7. The second met hold after clock tree synthesis with no buffer and global routing with no overflow (43,265 cells, die 17,615 um2, 43%). Slack is the worst over both corners with estimated parasitics. |
 | `nen_lane_sched` | `make pnr BLOCK=nen_lane_sched` | +367.2 / +1,464.8 | +41.3 / +27.5 | 0, 0 | |
 | `nen_dump_merge` | `make pnr BLOCK=nen_dump_merge` | +1,009.6 / +1,325.7 | +100.0 / +44.1 | 0, 0 | |
 | `nen_loop` | `make pnr BLOCK=nen_loop` | +271.0 / +823.7 | +46.8 / +23.8 | 0, 0 | |
@@ -227,7 +227,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` on the current wrapper, `nen_acq_peak` (42,453 cells, so whether it fits one layout is open) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` on the current wrapper, `nen_acq_peak` (42,453 cells, so whether it fits one layout is open) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and the current `gate-track` recipe, which runs Verilator and make one after the other, has not yet run on it. The build of record lost its Verilator process to the kernel's out-of-memory handler during the C++ compilation, which the make it had started then finished. A second `make gate` on the committed recipe passed `gate-reset` and lost `gate-track`'s Verilator process to the same handler while a CI run built beside it, so `make gate-track` has still not run end to end.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
