@@ -1218,5 +1218,6 @@ Runs not made:
   of the same sources from the start reached the same figures up to global routing and was in the second iteration
   of detailed routing (2,033 violations) when the machine time ran out, so the block has no routed figure.
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
-* ``make gate-track`` in its current form (Verilator, then make), and both gate-level runs on the sources with the
-  acquisition registers' replica check.
+* Both gate-level runs on the sources with the acquisition registers' replica check. ``make gate-track`` in its
+  current form (Verilator, then make) passed end to end on the gate scenario on the same netlist, with 32 dump records
+  bit-exact (40 min with the build, peak 4.9 GB).
