@@ -169,8 +169,8 @@ Each figure names the make target that measured it. Targets are the requirements
 Each unit is laid out whole by `make pnr BLOCK=<unit>` from the one flow configuration and constraint file, or as
 its sub-units or at `NEN_CFG_SMALL` where it is past 40,000 cells. A routed block has every net routed, no router DRC
 violation and no negative setup or hold slack at WC and BC (slack in ps). The synthesis chapter gives each run's
-sources, run time and worst paths. Rows marked not run were left for lack of machine time in the session that made
-the other layouts, and the two misses are listed under known issues.
+sources, run time and worst paths. Rows marked not run were left for lack of machine time,
+and the two misses are listed under known issues.
 
 | Unit | Routed in | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted, DRC | Notes |
 | --- | --- | --- | --- | --- | --- |
