@@ -15,231 +15,319 @@ The table traces every requirement (interfaces, invariants, targets, units and c
 it. A test is named only where it compares the behaviour with a model or an independent reference. A run that only
 exercises a case, or a cover point that only shows it happened, does not count. "Not checked at the top" means that no
 scenario of the shared top-level bench and no top-level long run compares it. "Not checked" means that no test does.
-Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``).
+Scenarios are named by their test (``top_cmds`` runs ``+scenario=cmds``). The last column gives the measured figure
+where the requirement sets a target or a limit, with the make target that measured it, and otherwise the target that
+runs the checks. A figure from a run on earlier sources says which change it predates.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 30 36
+   :widths: 28 24 28 20
 
    * - Requirement
      - Unit tests
      - Top level
+     - Figure and make target
    * - Two bands of complex 4-bit I and Q at 48 MS/s, each on its own sample clock, asynchronous to the core
      - ``fe_cdc``, ``common_fifo_async``, ``dv_fe_xcheck``
      - Every scenario, whose models take the RF driver's samples by index, ``top_smoke``, ``top_50ms``
+     - ``make test``
    * - Sample clocks 100 ppm off the core
      - ``fe_cdc``, ``fe_overflow``, ``common_fifo_async``, ``smem_ring``, ``sched_unit``
-     - ``top_50ms`` (+100 and -100 ppm), ``make top-50ms`` (also both at +100 ppm), ``top_r1``
+     - ``top_50ms`` (+100 and -100 ppm), ``make top-50ms`` (also both at +100 ppm), ``top_r1`` (both at +100 ppm)
+     - ``make test``, ``make top-50ms``
    * - Each sample clock stays in its own domain up to the front-end FIFOs
      - ``make cdc`` on ``nen_fe``, with five planted crossings it must report (structural, on the RTL)
      - ``make cdc`` on the flattened ``nen_top``
+     - No finding, five crossings per band at the synchronizers, five of five planted crossings reported (``make cdc``,
+       part of ``make lint``)
    * - Registers through the 32-bit AXI4-Lite slave, shadow and commit
      - ``regs_map`` (blocks alone), ``regs_system``, ``lock_regs``, ``acq_regs``
-     - ``regs_map`` (every register of the four headers), ``top_smoke`` (channel header), commits in ``top_time``
-       and ``top_epoch``
+     - ``regs_map`` (every register of the four headers), ``top_smoke`` (channel header), commits in ``top_time`` and
+       ``top_epoch``
+     - 487 registers (``make test T=regs_map``)
    * - Host NCO command queue through the slave
-     - ``dma_cmdq``, ``regs_system``
+     - ``dma_cmdq``, ``regs_system``, ``make formal`` (command queue, bounded)
      - ``top_cmds``
+     - ``make test``
    * - Four event inputs for IMU data-ready and time marks
      - ``time_event``
-     - ``top_time`` (every stamp against the time model)
+     - ``top_time`` (edges on all four pins with one pin disabled, every stamp against the time model)
+     - ``make test``
    * - Dump records through the 128-bit AXI4 master
      - ``dma_rings``, ``merge_unit``
      - Every scenario
+     - ``make test``
    * - Epoch records
      - ``epoch_unit``
-     - ``top_epoch``
+     - ``top_epoch``, ``top_hold``
+     - ``make test``
    * - Acquisition result and bin records
      - ``acq_unit``
-     - ``top_acq``, ``top_reset`` (a BandReset result)
+     - ``top_acq``, ``top_reset`` (a BandReset result), ``make top-acq``
+     - ``make test``, ``make top-acq``
    * - Data-bit records
      - ``lock_unit``
      - ``top_fe`` (a data bit every four dumps of the 127-chip code, records bit-exact against the lock reference),
        ``make top-lock-long``. In ``make test`` no signal of ``top_lock`` carries data.
+     - 5 data-bit records bit-exact (``make top-lock-long``)
    * - AXI4 bursts, backpressure and error responses
      - ``dma_rings``
      - ``top_axi``
+     - ``make test``
    * - PPS pin and its quantization-error word
      - ``time_pps``
      - ``top_time``
+     - ``make test``
    * - Level interrupts
-     - ``regs_map``, ``regs_system``, ``lock_regs``, ``acq_regs``
-     - Each line raised and cleared in ``top_time``, ``top_axi``, ``top_cmds``, ``top_reset``, ``top_acq``,
-       ``top_lock``, ``top_fe`` (tracking line, slip) and ``top_smoke``
+     - ``regs_map`` (blocks alone), ``regs_system``, ``lock_regs``, ``acq_regs``
+     - Lines 1 to 5 raised and cleared at the top: line 1 in ``top_axi``, lines 2 and 3 in ``regs_map``, line 3 also in
+       ``top_smoke``, line 4 in ``top_acq``, line 5 in ``top_fe`` and ``top_lock``. Line 2 is also raised in
+       ``top_cmds`` and line 3 in ``top_reset``. Line 0 is checked high after a PPS edge in ``top_time`` but is not
+       checked low after its clear at the top.
+     - ``make test``
    * - No port accepts a transfer in reset. Each reset alone, in mid-traffic, with an access in the first cycle after
        it.
      - ``common_fifo_async``, ``fe_reset``, ``epoch_unit``, ``acq_unit``, ``regs_map``, ``dma_rings``, ``lane``
-     - ``top_reset`` (each band and the core), the bench's check of both AXI ports in core reset. The first index
-       that a band accepts after its reset is read from ``FE_DROPPED`` and not compared with an expectation.
+     - ``top_reset`` (each band and the core), the bench's check of both AXI ports in core reset. The first index that a
+       band accepts after its reset is read from ``FE_DROPPED`` and not compared with an expectation.
+     - ``make test``
    * - Every record carries its band's 64-bit sample index, unchanged by the crossing
      - ``fe_cdc``, ``fe_overflow``, ``fe_reset`` (counter across 2^32), ``epoch_unit`` (indices near 4.8 billion)
      - Record indices against the models in every scenario, all below 2^32
+     - ``make test``
    * - A front-end gap is flagged and invalidates the dumps it touches
      - ``fe_cdc``, ``fe_dsp``, ``dv_fe_xcheck``, ``lane``, ``lane_unit``, ``acq_unit``
-     - ``top_fe`` (band 1 drops RF valid for 1 and for 300 samples: ``FE_GAPS`` against the model and the count
-       driven, and the gap and valid flags of every dump against the model and against the block rule of the
-       interface chapter). Every other scenario requires zero gaps.
+     - ``top_fe`` (band 1 drops RF valid for 1 and for 300 samples: ``FE_GAPS`` against the model and the count driven,
+       and the gap and valid flags of every dump against the model and against the block rule of the interface chapter).
+       Every other scenario requires zero gaps.
+     - ``FE_GAPS`` 301 on band 1 (``make test T=top_fe``)
    * - A FIFO overflow is flagged and invalidates dumps and latches, and time is never shifted
      - ``fe_overflow``, ``fe_reset``, ``lane``, ``lane_unit``, ``epoch_unit``
      - ``top_epoch`` (band-1 burst: fills only inside it, latches invalid, records bit-exact)
-   * - Every active channel takes each sample exactly once across blocks and context switches, with continuous NCO
-       state
-     - ``lane``, ``lane_unit``, ``sched_unit``, ``make formal`` (scheduler)
+     - ``make test``
+   * - Every active channel takes each sample exactly once across blocks and context switches, with continuous NCO state
+     - ``lane``, ``lane_unit``, ``sched_unit``, ``make formal`` (scheduler ordering without a bound, ring release to
+       depth 12)
      - ``top_50ms`` and ``make top-50ms`` (72 channels bit-exact, no drop or overrun), the dump comparison of every
        scenario
+     - ``make test``, ``make formal``, ``make top-50ms``
    * - A host command takes effect on the sample it names, or is rejected as late with a status
      - ``lane``, ``lane_unit``, ``dma_cmdq``
      - ``top_cmds`` (every outcome against the model, dumps bit-exact), ``top_reset`` (flushed and applied)
+     - ``make test``
    * - An epoch latches code phase, carrier phase and dump counters of all 72 channels on one sample index
      - ``lane``, ``lane_unit``, ``epoch_unit``
      - ``top_epoch``
+     - ``make test``
    * - Accumulators cannot overflow over 20 ms of full-scale input
-     - ``lane`` (four contexts integrate 960,096 samples of (-8, -8), 20 ms at +100 ppm, with every tap at 80 per
-       sample on I or Q and both signs, bit-exact against the C model and the wipe-off table, the lane's
-       ``AccumulatorNoWrap`` assertions on), ``dv_model_selftest`` (C model)
-     - Not checked
+     - ``lane`` (four contexts integrate 960,096 samples of (-8, -8), 20 ms at +100 ppm, with every tap at 80 per sample
+       on I or Q and both signs, bit-exact against the C model and the wipe-off table, the lane's ``AccumulatorNoWrap``
+       assertions on), ``dv_model_selftest`` (C model)
+     - Not checked at the top
+     - 24 of 24 taps at 80 x 960,096 = 76,807,680 in magnitude, no wrap (``make test T=lane``)
    * - PPS fires within one core cycle of its instant, and the reported error is exactly the residual
      - ``time_pps``
      - ``top_time``, with each commit cycle fitted within its register write (see ``top_time`` below)
+     - ``make test``
    * - Target: 72 channels with six correlators, sample clocks 100 ppm off, no sample dropped over 50 ms
      - ``lane_unit`` (cycles per block period), ``sched_unit``
      - ``make top-50ms`` (50 ms), ``top_50ms`` (2 ms)
+     - 2,700 dump records bit-exact in each of the two runs, 0 samples and 0 records dropped (``make top-50ms``, last
+       run before the lane's start hold behind epochs and the registered late check). On the current sources 112 dump
+       records bit-exact and 0 dropped in 2 ms (``make test T=top_50ms``).
    * - Target: one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums searched in at most 2.0 million cycles
      - ``acq_unit`` (from the last captured sample to the result record)
-     - ``make top-acq`` (the full job, not yet run to its end), ``top_acq`` (7 of its 41 bins and 2 of its 10 sums)
+     - ``make top-acq`` (the full job through the registers, records bit-exact, cycles also bounded at the ports),
+       ``top_acq`` (7 of its 41 bins and 2 of its 10 sums)
+     - 848,410 cycles (``make test T=acq_unit``), 848,371 search cycles in the result record and 848,389 at the ports
+       (``make top-acq``), limit 2,000,000
    * - Target: decisions agree with the NumPy float search in at least 98% of 500 seeded trials
      - ``make acq-trials`` on the ``acq_unit`` bench, ``acq_trials`` (first 10 trials)
      - Not checked at the top
-   * - Target: code and carrier jitter within 1 dB of the thermal-noise expressions at 45 dB-Hz, 10 ms, 15 Hz PLL,
-       1 Hz DLL
+     - 496 of 500 (99.2%) (``make acq-trials``, last run before the second-peak rule of the best bin and the replica
+       period check), 10 of 10 (``make test T=acq_trials``), limit 98%
+   * - Target: code and carrier jitter within 1 dB of the thermal-noise expressions at 45 dB-Hz, 10 ms, 15 Hz PLL, 1 Hz
+       DLL
      - ``loop_jitter`` (pooled over 8 channels, dumps 200 to 1,999 of each, early-late spacing of one chip)
      - Not checked at the top (the requirement places it on the loop unit)
+     - Carrier 0.02152 rad (-0.11 dB), code 0.00387 chip (-0.26 dB), limit 1 dB (``make test T=loop_jitter``)
    * - Target: 72 channels dumping in one millisecond, every scalar update applied within 10 us of its dump
      - ``loop_unit`` (72 dumps back to back)
-     - ``top_r1`` (2 ms), ``make top-r1`` (20 ms), from the lane's dump output to the dispatch of the pass that
-       applies the update, which must start at the dump sample
+     - ``top_r1`` (2 ms), ``make top-r1`` (20 ms), from the lane's dump output to the dispatch of the pass that applies
+       the update, which must start at the dump sample
+     - Worst 1,206 cycles over 1,512 updates (``make top-r1``, last run before the lane's start hold behind epochs and
+       the registered late check). On the current sources worst 710 cycles over 216 updates (``make test T=top_r1``).
+       Limit 3,840 cycles.
    * - Scalar loops in hardware, vector tracking through the host's NCO base, hybrid mode
      - ``loop_unit``, ``dv_loop_xcheck``, ``lane``
-     - ``top_50ms``, ``top_reset``, ``top_axi``, ``top_smoke``, ``top_cmds`` (switch to hybrid), ``top_codes``
-       (scalar and hybrid channels on both bands)
+     - ``top_50ms``, ``top_reset``, ``top_axi``, ``top_smoke``, ``top_cmds`` (switch to hybrid), ``top_codes`` (scalar
+       and hybrid channels on both bands)
+     - ``make test``
    * - CORDIC atan2 Costas and normalized early-minus-late discriminators
      - ``loop_unit``, ``dv_loop_xcheck``
      - Every scenario with closed loops (default coefficients)
+     - ``make test``
    * - FLL cross-dot discriminator
      - ``loop_unit``, ``dv_loop_xcheck``
      - ``top_codes``: three FLL-assisted channels, one of them four-quadrant, dumps bit-exact closed-loop. The
-       four-quadrant one starts 400 Hz off its signal, and the model's carrier correction at the end must have
-       removed at least half of that. The other scenarios leave the FLL gains at zero.
+       four-quadrant one starts 400 Hz off its signal, and the model's carrier correction at the end must have removed
+       at least half of that. The other scenarios leave the FLL gains at zero.
+     - ``make test``
    * - Second- and third-order loop filters
      - ``loop_unit``, ``dv_loop_xcheck``
-     - ``top_codes``: second-order PLLs on five channels, third-order PLLs with FLL assist on two, and
-       second-order DLLs on the four scalar ones, dumps bit-exact closed-loop. The other scenarios run the
-       third-order PLL and first-order DLL.
+     - ``top_codes``: second-order PLLs on five channels, third-order PLLs with FLL assist on two, and second-order DLLs
+       on the four scalar ones, dumps bit-exact closed-loop. The other scenarios run the third-order PLL and first-order
+       DLL.
+     - ``make test``
    * - Noise correlator at an autocorrelation null, C/N0
      - ``lock_unit`` (within 1 dB)
-     - ``top_lock`` (bit-exact against the lock reference on two-dump windows). The 1 dB limit is met only by the
-       model chain of ``make top-lock-long``, without the RTL.
+     - ``top_lock`` (bit-exact against the lock reference on two-dump windows). The 1 dB limit is met only by the model
+       chain of ``make top-lock-long``, without the RTL.
+     - Worst error 0.53 dB over 90 windows (``make test T=lock_unit``), worst 0.41 dB on the model chain (``make
+       top-lock-long``), limit 1 dB
    * - Phase lock indicator and loss of lock
      - ``lock_unit``
      - ``top_lock``
+     - ``make test``
    * - Cycle-slip flag
      - ``lock_unit`` (an inserted half-cycle slip must be flagged)
-     - ``top_fe`` (a half-cycle carrier command at a code epoch in the middle of a data bit, after bit sync: exactly
-       one slip in the lock reference, on the first dump after the command, and the slip status, pending bit and
-       interrupt equal to the reference before the command, after it and after the clear). ``top_lock`` compares
-       the slip status with no slip provoked.
+     - ``top_fe`` (a half-cycle carrier command at a code epoch in the middle of a data bit, after bit sync: exactly one
+       slip in the lock reference, on the first dump after the command, and the slip status, pending bit and interrupt
+       equal to the reference before the command, after it and after the clear). ``top_lock`` compares the slip status
+       with no slip provoked.
+     - ``make test``
    * - 20 ms bit-sync histogram and bit extraction
      - ``lock_unit``
-     - ``top_fe`` (bit sync and extraction at four dumps per bit against the lock reference), ``make top-lock-long``
-       (20 dumps per bit)
+     - ``top_fe`` (bit sync and extraction at four dumps per bit against the lock reference), ``make top-lock-long`` (20
+       dumps per bit)
+     - 3 extracted bits equal to the generated bits (``make top-lock-long``)
    * - GPS L1 C/A codes per the interface specification, G1 register 1 + x^3 + x^10
      - ``code_galois`` (PRNs 1 to 32 against the public table), ``code_fill``
      - C/A channels of ``top_50ms``, ``top_r1``, ``top_lock`` and others, dumps bit-exact
+     - ``make test``
    * - Gold-code LFSR pairs up to 14 stages with programmable taps, initial states and length
      - ``code_galois``, ``code_fill``, ``common_slice_code``
-     - 10-stage C/A and 7-stage 127-chip pairs, and in ``top_codes`` three 14-stage pairs on two feedback
-       pairs: 1,023 chips at 2.046 Mchip/s with G2 restarted at 700 (band 0), and 2,046 chips at 10.23 Mchip/s with
-       G1 restarted at 1,900 or G2 at 1,500 and single- or two-stage G2 outputs (band 1). The generator's chips are
-       stepped from the code chapter in the bench, apart from the model.
+     - 10-stage C/A and 7-stage 127-chip pairs, and in ``top_codes`` three 14-stage pairs on two feedback pairs: 1,023
+       chips at 2.046 Mchip/s with G2 restarted at 700 (band 0), and 2,046 chips at 10.23 Mchip/s with G1 restarted at
+       1,900 or G2 at 1,500 and single- or two-stage G2 outputs (band 1). The generator's chips are stepped from the
+       code chapter in the bench, apart from the model.
+     - ``make test``
    * - Shared memory-code RAM
      - ``code_ram``, ``code_fill``
-     - ``top_smoke`` (a memory-code channel and the code RAM window), ``top_codes`` (a 511-chip memory code with
-       a secondary code from the same RAM)
+     - ``top_smoke`` (a memory-code channel and the code RAM window), ``top_codes`` (a 511-chip memory code with a
+       secondary code from the same RAM)
+     - ``make test``
    * - Secondary codes and subcarrier loaded by software
      - ``code_fill``, ``lane``, ``lane_unit``
-     - ``top_codes``: the L5 Neuman-Hofman 10 on a 14-stage pair and a 25-chip E1-C code on a memory code, both
-       written through the code RAM window, and the BOC(1,1) pattern 0x00FF on the memory code, dumps bit-exact.
-       Prompt power above early and late checks the wipe-off apart from the model on the subcarrier channels and
-       on the secondary-code channel that integrates two periods.
+     - ``top_codes``: the L5 Neuman-Hofman 10 on a 14-stage pair and a 25-chip E1-C code on a memory code, both written
+       through the code RAM window, and the BOC(1,1) pattern 0x00FF on the memory code, dumps bit-exact. Prompt power
+       above early and late checks the wipe-off apart from the model on the subcarrier channels and on the
+       secondary-code channel that integrates two periods.
+     - ``make test``
    * - The RTL hard-codes no code other than GPS L1 C/A
-     - Not checked by a test. Read in ``rtl/``: the only code constant is the reset value of the channel code
-       settings (C/A PRN 1), and both shift registers take their taps and starting state from software
+     - Not checked by a test. Read in ``rtl/``: the only code constant is the reset value of the channel code settings
+       (C/A PRN 1), and both shift registers take their taps and starting state from software
      - Not checked
+     -
    * - Every phase accumulator steps exactly, and corrections are counted
      - ``lane``, ``lane_unit``, ``loop_unit``
      - Every dump and epoch comparison
+     - ``make test``
    * - Front end: DC removal
      - ``fe_dsp``, ``dv_fe_xcheck``
      - ``top_50ms``, ``top_smoke``, ``top_axi``
+     - ``make test``
    * - Front end: AGC histograms
      - ``fe_dsp``, ``dv_fe_xcheck``
-     - ``top_fe`` (both bands, windows of 4,096 and 3,000 entries: the bank held by ``FE_SNAPSHOT`` at three points
-       and the bank after the sample clocks stop, each equal to the model's bank of the same window number)
+     - ``top_fe`` (both bands, windows of 4,096 and 3,000 entries: the bank held by ``FE_SNAPSHOT`` at three points and
+       the bank after the sample clocks stop, each equal to the model's bank of the same window number)
+     - ``make test``
    * - Front end: pulse blanking
      - ``fe_dsp``, ``dv_fe_xcheck``
-     - ``top_fe`` (pulses 20 dB above the noise on band 1: ``FE_BLANKED`` equal to the model and nonzero, dumps
-       with the blanked flag bit-exact), ``top_50ms``, ``top_smoke`` (on for band 1, no blanked sample required)
+     - ``top_fe`` (pulses 20 dB above the noise on band 1: ``FE_BLANKED`` equal to the model and nonzero, dumps with the
+       blanked flag bit-exact), ``top_50ms``, ``top_smoke`` (on for band 1, no blanked sample required)
+     - ``make test``
    * - Front end: two adaptive complex LMS notches per band
      - ``fe_notch``, ``fe_dsp``, ``dv_fe_xcheck``
      - ``top_notch``, ``top_notch_near`` (known failure), ``top_smoke``
+     - Prompt -0.30 dB from the clean run with the tone 700 kHz away (``make test T=top_notch``) and -1.63 dB with it
+       250 kHz away (``make test T=top_notch_near``, fails), margin 1 dB
    * - Sample ring of 16 blocks of 512 samples feeding the lanes
      - ``smem_ring``
      - Every scenario
+     - RAM occupancy 0.276 against 5/16 with four readers and the writer at +100 ppm (``make test T=smem_ring``)
    * - Snapshot path to acquisition
      - ``smem_ring``, ``acq_unit``, ``acq_search``
      - ``top_acq``
+     - ``make test``
    * - Three lanes per band, two samples per cycle, twelve contexts per lane at 75% load
      - ``lane_unit``, ``sched_unit``
      - ``top_50ms``, ``make top-50ms``
+     - 3,591 cycles per block period with twelve contexts dumping, against 3,840 (``make test T=lane_unit``)
    * - 32-bit carrier NCO, 48-bit code NCO, six complex correlators, context swapped at each block
      - ``lane``, ``lane_unit``, ``sched_unit``
      - Every dump comparison, all six taps
+     - ``make test``
    * - Dump timing on code epochs, integration and bit boundaries
      - ``lane``, ``lane_unit``
      - Every dump comparison, ``top_50ms`` (dump spacing)
+     - ``make test``
+   * - Shadow NCO commands applied at named samples, measurement latches
+     - ``lane``, ``lane_unit``
+     - ``top_cmds``, ``top_epoch``
+     - ``make test``
+   * - FFT parallel code-phase search (the choice taken between serial and parallel search)
+     - ``acq_search``, ``acq_unit``, ``acq_model``
+     - ``top_acq``. No serial search engine is built, and no test runs a serial search through the lanes.
+     - ``make test``
    * - Acquisition job queue
      - ``acq_unit``, ``acq_regs``
      - ``top_acq`` (five jobs, a full queue), ``top_reset`` (a waiting job), ``regs_map`` (a full queue)
+     - ``make test``
    * - Acquisition resampler to two samples per chip, FFT of 1,024 to 8,192 points, conjugate code spectra
      - ``acq_fft``, ``acq_search``, ``acq_unit``, ``acq_model``
      - ``top_acq`` (1,024, 2,048, 4,096 and 8,192 points)
+     - ``make test``
    * - Acquisition coherent and non-coherent sums, peak and second-peak search
      - ``acq_search``, ``acq_unit``, ``acq_model``
      - ``top_acq`` (two coherent blocks with two non-coherent sums), ``make top-acq`` (ten non-coherent sums)
+     - ``make test``, ``make top-acq``
    * - 64-bit time base, PPS with steering and offset
      - ``time_pps``
      - ``top_time``
+     - ``make test``
    * - Event timestamps
      - ``time_event``
      - ``top_time``
+     - ``make test``
    * - Epoch generation and entry times
      - ``time_event``, ``time_entry``, ``epoch_unit``
      - ``top_epoch`` (entry times within a latency bound only)
+     - ``make test``
+   * - Core at 384 MHz on ASAP7, no negative setup or hold slack at the slow and fast corners
+     - ``make pnr BLOCK=<unit>`` for each unit laid out (the README's table of layouts)
+     - ``make synth`` on the full design (setup at WC only)
+     - +107.0 ps setup at WC on 1,491,063 cells (``make synth``)
    * - Corner case: NCO command mid-block
      - ``lane``, ``lane_unit``
      - ``top_cmds``
+     - ``make test``
    * - Corner case: code wrap, dump and epoch on one sample
      - ``lane``, ``lane_unit``
      - ``top_epoch`` (channels 1, 14 and 37 in epoch 1)
+     - ``make test``
    * - Corner case: scalar to vector switch mid-integration
      - ``lane``, ``lane_unit``
      - ``top_cmds``, ``top_epoch``
+     - ``make test``
    * - Corner case: front-end overflow during a measurement epoch
      - ``epoch_unit``
      - ``top_epoch``
+     - ``make test``
    * - Corner case: PPS steering across a second boundary
      - ``time_pps``
      - ``top_time``
+     - ``make test``
 
 The verification means that the requirements name are checked as follows.
 
@@ -268,7 +356,7 @@ The verification means that the requirements name are checked as follows.
    * - Core at 384 MHz on ASAP7, every net routed with no DRC violation and no negative setup or hold slack at the
        slow and fast corners
      - ``make pnr BLOCK=<unit>`` for the units laid out and ``make synth`` for the full design (setup only), as the
-       synthesis chapter gives them. Units not laid out and the hold misses are listed known issues.
+       synthesis chapter gives them. Units not laid out and the layouts that missed are listed as known issues.
    * - RF chip, IMU and host memory as testbench models behind the ports
      - The RF driver, the AXI4 memory model and the AXI4-Lite host of ``dv/common``, each with its self-test
        (``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``). ``top_time`` drives the event inputs as the IMU and the
@@ -772,19 +860,25 @@ These targets measure figures that do not fit the CI time. ``make test`` runs a 
 targets build the shared bench again at ``-Os`` in ``build/long``, once for all of them.
 
 * ``make acq-trials``: the 500 seeded acquisition trials on the ``acq_unit`` bench at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
-  every result bit-exact against the model and the decision agreement with the NumPy float search.
+  every result bit-exact against the model and the decision agreement with the NumPy float search. Its last run
+  (496 of 500 agreeing) was made before the second-peak rule of the best bin and the replica period check, and has
+  not been repeated.
 * ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
-* ``make top-r1``: 20 ms of the all-channel update latency measurement.
+  Its last run kept 2,700 dump records bit-exact in each configuration with no sample dropped. It was made before
+  the lane's start hold behind epochs and the registered late check of the context control, and has not been
+  repeated.
+* ``make top-r1``: 20 ms of the all-channel update latency measurement. Its last run, before the same two changes,
+  followed 1,512 updates with the worst dispatched 1,206 cycles after its dump.
 * ``make top-acq``: ``top_acq`` with ``+acq_target``, whose capture job is the acquisition target (one C/A PRN, 41
   bins 500 Hz apart from -10 kHz, 2,048 points, ten 1 ms non-coherent sums) with its records bit-exact against the
   model, and its search cycles, as the result record gives them and as bounded at the ports, against 2.0 million.
   ``make test`` searches bins 20 to 26 of the same grid with two non-coherent sums, because the full job and the
-  ten milliseconds of signal it captures take about ten minutes of simulation. The target has not been run to its end on
-  the current scenario. An earlier build of the scenario, run with ``+acq_target``, gave the target job's records
-  bit-exact and 848,371 search cycles (848,389 at the ports) before it stopped on a bench error in a later job's
-  expected bin, which has since been fixed.
+  ten milliseconds of signal it captures take about ten minutes of simulation. On the current sources the target
+  passed with every record bit-exact and 848,371 search cycles in the result record (848,389 at the ports), in
+  37.5 minutes with its build and 3.1 GB at peak.
 * ``make top-lock-long``: ``top_lock`` with the 50 dB-Hz signal carrying 50 bit/s data until three data bits are
   extracted (bit sync, every bit equal to the generated bit, records bit-exact), and beside it the model chain of
   ``top_lock`` run alone for full windows, each signal alone in its band with the noise tap at an autocorrelation
   null, with every window's C/N0 within 1 dB of the set value from 30 to 50 dB-Hz at 1 ms (4,096 dumps) and 20 ms
-  (512 dumps).
+  (512 dumps). Its six runs on the current sources were started with the target's arguments on the build that
+  ``make top-acq`` made, and passed.
