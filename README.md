@@ -130,7 +130,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | --- | --- | --- | --- |
 | acquisition search, one C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums, end of capture to result record | 848,410 cycles | at most 2,000,000 | `make test T=acq_unit` |
 | the same job at the top level, all 41 bins and ten sums, pushed through the registers, records bit-exact | 848,371 search cycles in the result record (37.5 min with the build, peak 3.1 GB) | at most 2,000,000 | `make top-acq` |
-| acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%) | at least 98% of 500 | `make acq-trials` |
+| acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%), last run before the second-peak rule of the best bin and the replica period check | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
 | bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records and 405 dump records bit-exact (66 min, 20 MB) | | `make top-lock-long` |
@@ -142,10 +142,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted within 17 cycles while the cut epoch's successor waited 61,731 cycles at the port | at most 97 (lane chapter) | `make test T=top_hold` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
-| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped | no sample dropped over 50 ms | `make top-50ms` |
-| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us) | within 10 us (3,840 cycles) | `make top-r1` |
+| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check | no sample dropped over 50 ms | `make top-50ms` |
+| the same over 2 ms, band 0 at +100 ppm and band 1 at -100 ppm | 112 dump records bit-exact, 0 samples dropped, 0 records dropped | no sample dropped | `make test T=top_50ms` |
+| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), last run before the lane's start hold behind epochs and the registered late check | within 10 us (3,840 cycles) | `make top-r1` |
+| the same over 2 ms (216 updates, each at its dump sample) | 710 cycles (1.8 us) | within 10 us (3,840 cycles) | `make test T=top_r1` |
 | carrier jitter, 45 dB-Hz, 10 ms, 15 Hz PLL, 8 channels of 2,000 dumps pooled | 0.02152 rad, -0.11 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
+| accumulators after 20 ms of full-scale input at +100 ppm, every tap at 80 per sample | 76,807,680 on 24 of 24 taps in both signs, no wrap | no overflow of the 32-bit accumulators | `make test T=lane` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
 | full design `nen_top` after synthesis on the final RTL: cells, setup slack at WC | 1,491,063 cells (156 macros, 232,831 flops), +107.0 ps | no negative slack at 2.604 ns | `make synth` |
@@ -155,7 +158,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
-| line and branch coverage of `rtl/` by 51 of the 52 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,428 line points, 99.1% of 1,764 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` by 54 of the 55 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,431 line points, 99.1% of 1,772 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
 | that netlist from X through reset in Icarus | the 15 control outputs, the 43 RAM stage flags and the 136 macro enable pins known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
