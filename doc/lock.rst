@@ -537,5 +537,5 @@ signals in one band with the noise tap at a null used the bench's chain task com
      -
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
      - passed: 80 ms of samples, 5 data-bit records bit-exact against the lock reference, 3 extracted bits equal to
-       the generated bits, 5,740 checks, in 81 minutes (16.5 us per second)
+       the generated bits, 5,785 checks, in 66 minutes on the current sources
      -
