@@ -462,8 +462,8 @@ of models (IF generator, front-end, lane, loop and lock models) for full windows
 chain every signal has its own sample stream (generator noise, front end and ring), so the reference above holds,
 and the five pairs of one 1 ms and one 20 ms signal run as separate processes. With ``+chain_shared`` all ten
 signals share one band, which measures what the other signals cost. The chain places the noise tap by the rule
-above. The RTL run of ``top_lock`` keeps it at 4 chips for every PRN, since its two-dump windows are checked
-bit-exact against the reference and not for accuracy. The five chain processes of ``make top-lock-long`` took
+above, and so does the RTL run of ``top_lock``, although its two-dump windows are checked bit-exact against the
+reference and not for accuracy. The five chain processes of ``make top-lock-long`` took
 7.5 minutes each, run on the ``top_lock`` build of ``make test`` (the same Verilator options). The run of the ten
 signals in one band with the noise tap at a null used the bench's chain task compiled without the RTL.
 
