@@ -134,14 +134,14 @@ Each figure names the make target that measured it. Targets are the requirements
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
 | bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records and 405 dump records bit-exact (66 min, 20 MB) | | `make top-lock-long` |
-| notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB | `make test T=top_notch` |
-| the same with the tone 250 kHz from the carrier | -1.63 dB | within 1 dB | `make test T=top_notch_near` |
+| notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB (front-end chapter) | `make test T=top_notch` |
+| the same with the tone 250 kHz from the carrier | -1.63 dB | within 1 dB (front-end chapter) | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | lane start wait behind epochs outside a time loss, start behind an open epoch with the gatherer stalled for 4,220 cycles | 15 cycles | at most 97 (lane chapter) | `make test T=lane_unit` |
 | the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted within 17 cycles while the cut epoch's successor waited 61,731 cycles at the port | at most 97 (lane chapter) | `make test T=top_hold` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
-| loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | about 1,200 plus latency | `make test T=loop_unit` |
+| loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
 | all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check | no sample dropped over 50 ms | `make top-50ms` |
 | the same over 2 ms, band 0 at +100 ppm and band 1 at -100 ppm | 112 dump records bit-exact, 0 samples dropped, 0 records dropped | no sample dropped | `make test T=top_50ms` |
 | scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), last run before the lane's start hold behind epochs and the registered late check | within 10 us (3,840 cycles) | `make top-r1` |
