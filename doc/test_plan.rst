@@ -861,12 +861,12 @@ targets build the shared bench again at ``-Os`` in ``build/long``, once for all 
 
 * ``make acq-trials``: the 500 seeded acquisition trials on the ``acq_unit`` bench at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
   every result bit-exact against the model and the decision agreement with the NumPy float search. Its last run
-  (496 of 500 agreeing) was made before the second-peak rule of the best bin and the replica period check, and has
-  not been repeated.
+  (496 of 500 agreeing) was made before the second-peak rule of the best bin and the replica period check, and no
+  later run is recorded.
 * ``make top-50ms``: the all-channel run for 50 ms with band 0 at +100 ppm and band 1 at -100 ppm and at +100 ppm.
   Its last run kept 2,700 dump records bit-exact in each configuration with no sample dropped. It was made before
-  the lane's start hold behind epochs and the registered late check of the context control, and has not been
-  repeated.
+  the lane's start hold behind epochs and the registered late check of the context control, and no later run is
+  recorded.
 * ``make top-r1``: 20 ms of the all-channel update latency measurement. Its last run, before the same two changes,
   followed 1,512 updates with the worst dispatched 1,206 cycles after its dump.
 * ``make top-acq``: ``top_acq`` with ``+acq_target``, whose capture job is the acquisition target (one C/A PRN, 41
