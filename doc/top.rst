@@ -387,16 +387,16 @@ identification, an illegal bit period and an unmapped offset, and at the end che
 every channel carries the generation of its newest track, which it can only learn from the dumps. ``irq_o[4]`` and
 ``irq_o[5]`` stay low throughout, since their enables keep their reset value.
 
-``top_acq`` runs one acquisition job through the registers on band 0 of the whole block. The IF generator makes GPS
-L1 C/A PRN 5 at 48 dB-Hz and 1,500 Hz on band 0 (+100 ppm) and noise on band 1 (-100 ppm), and the front ends keep
-their reset settings. The job captures a named block four blocks after the first one the band popped, at N = 2,048
-points per millisecond (one coherent block, two non-coherent sums) over five bins 500 Hz apart from 500 Hz. The
-acquisition model (``dv/model/nen_model_acq``) runs the same job on the ring that the front-end model builds from the
-same RF samples. The bin record and the result record in host memory must match the model bit for bit (the sequence
-numbers are checked separately and the search cycles are not modelled). The peak must lie in the 1,500 Hz bin and
-within two points of the lag computed from the generator's code phase at the first captured sample. The test also
-checks the status and ``JOBS_DONE`` registers, ``LAST_RESULT``, the job-done interrupt on ``irq_o[4]`` and its clear,
-and that no other interrupt line rises.
+``top_acq`` pushes five acquisition jobs through the registers on band 0 of the whole block, which fill the queue,
+and a sixth push must be refused. The IF generator makes GPS L1 C/A PRN 5 at 48 dB-Hz and 1,500 Hz on band 0
+(+100 ppm) and noise on band 1 (-100 ppm). The jobs cover 1,024 to 8,192 points, capture and reuse, and coherent and
+non-coherent sums, as the test plan lists them. The first is a slice of the acquisition target (bins 20 to 26 of its
+grid and two sums), and ``+acq_target`` makes it the whole target (``make top-acq``). The acquisition model
+(``dv/model/nen_model_acq``) runs the same jobs on the ring that the front-end model builds from the same RF
+samples. Every bin and result record in host memory must match the model bit for bit (the sequence numbers are
+checked separately and the search cycles are not modelled), and every peak must lie at the generated Doppler and
+within a chip of the generated code phase. The test also checks the status and ``JOBS_DONE`` registers,
+``LAST_RESULT``, the job-done interrupt on ``irq_o[4]`` and its clear, and that no other interrupt line rises.
 
 .. list-table::
    :header-rows: 1
