@@ -206,7 +206,7 @@ Every record is 64 bytes, four 128-bit beats, and starts with a common header in
    * - 31:16
      - sequence number of the ring, see Rings
    * - 32
-     - valid: no gap, overflow or overrun touched the samples behind the record
+     - valid, see below
    * - 33, 34, 35, 36
      - gap, overflow, overrun, blanked
    * - 38:37
@@ -219,6 +219,24 @@ Every record is 64 bytes, four 128-bit beats, and starts with a common header in
      - record-specific, defined with each record
    * - 127:64
      - 64-bit sample index of the record's band
+
+The valid bit depends on the record type. A blanked sample spoils an acquisition record but not a dump.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Valid when
+   * - dump, data bits
+     - none of gap, overflow and overrun is set
+   * - channel latch
+     - the entry is present and none of gap, overflow and overrun is set
+   * - epoch
+     - no band is absent, the epoch was not cut short and no present latch has a gap, overflow or overrun
+   * - acquisition result and bins
+     - the job ended Done and none of gap, overflow, overrun and blanked is set
+   * - event
+     - always
 
 The layouts of beats 1 to 3 for each record type are given in the chapter of the unit that writes it.
 
