@@ -30,6 +30,70 @@ Ports
      - ``nen_pkg::axi_req_t``, ``nen_pkg::axi_rsp_t``
      - write-only AXI4 master request and response
 
+Two configurations of ``nen_pkg::nen_cfg_t`` are built and tested. Every count, size and limit in this chapter and in
+the register headers is that of ``NEN_CFG_DEFAULT``. ``NEN_CFG_SMALL`` serves reduced layouts and the gate-level run.
+In both, the block has ``nen_channels(CFG)`` channels, numbered band by band, so band 1 holds the upper half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - ``NEN_CFG_DEFAULT``
+     - ``NEN_CFG_SMALL``
+     - Meaning
+   * - ``bands``
+     - 2
+     - 2
+     - RF bands, the width of the sample ports
+   * - ``lanes_per_band``, ``contexts_per_lane``
+     - 3, 12
+     - 1, 2
+     - correlator lanes per band and channels per lane (72 and 4 channels)
+   * - ``block_samples``, ``ring_blocks``
+     - 512, 16
+     - 512, 16
+     - samples per ring block and blocks per band ring
+   * - ``sample_fifo_depth``
+     - 8
+     - 8
+     - entries of each band's asynchronous FIFO
+   * - ``shadow_slots``
+     - 2
+     - 2
+     - command slots per channel
+   * - ``code_ram_words``
+     - 4,096
+     - 4,096
+     - 64-bit words of the memory-code RAM
+   * - ``fft_max_points``, ``snapshot_samples``
+     - 8,192, 32,768
+     - 1,024, 4,096
+     - largest acquisition transform and snapshot
+   * - ``acq_queue_depth``
+     - 4
+     - 4
+     - acquisition jobs waiting behind the running one
+   * - ``cmd_queue_depth``, ``cmd_status_depth``
+     - 64, 64
+     - 64, 64
+     - command store and status FIFO entries
+   * - ``record_rings``
+     - 4
+     - 4
+     - host record rings
+   * - ``axi_max_burst``, ``axi_outstanding``
+     - 16, 4
+     - 16, 4
+     - beats per AXI4 burst and bursts in flight
+   * - ``event_inputs``
+     - 4
+     - 4
+     - width of ``event_i``
+   * - ``lane_dump_depth``
+     - 4
+     - 4
+     - dump FIFO entries per lane, not visible at the ports
+
 .. list-table::
    :header-rows: 1
 
