@@ -176,7 +176,8 @@ the front-end chapter, section Overflow recovery. All resets are active low and 
 must be released by a reset synchronizer of the core clock, just after a rising edge of ``clk_i``. The RAM inputs are
 loaded on the falling edge, so the release reaches their enable flags half a period later and must meet their recovery
 time there. No port accepts a transfer while the logic behind it is in reset, so both AXI ports hold their ready and
-valid outputs low, and RF samples arriving meanwhile are dropped and counted.
+valid outputs low, and RF samples arriving meanwhile are dropped and counted. ``pps_o`` and every line of ``irq_o`` are
+low during a core reset.
 
 .. list-table::
    :header-rows: 1
@@ -185,13 +186,14 @@ valid outputs low, and RF samples arriving meanwhile are dropped and counted.
      - Effect
    * - ``sample_rst_ni[b]``
      - The whole FIFO of band b resets, both pointers and both synchronizer chains, through a reset synchronized into
-       the core. Writes are held until the core side has left reset. The core raises the sticky band-discontinuity
-       status and interrupt from the reset event itself (``BAND_STATUS`` bit 1 and channel-block interrupt bit b),
+       the core. Writes are held until the core side has left reset. Within four core cycles of the assertion, the
+       core raises the sticky band-discontinuity status and interrupt from the reset event itself (``BAND_STATUS``
+       bit 1 and channel-block interrupt bit b),
        increments the band generation number carried in every record of the band, flushes the band's ring and stops
        every channel of the band with a time-lost status. The band's commands are flushed and its capture jobs end
        with status BandReset (see Commands and the acquisition chapter, section Band reset, late capture, reuse and no
        snapshot), and open epochs complete with the band absent (see Measurement epochs). The sample counter and
-       ``FE_DROPPED`` restart at zero. Software restarts the channels.
+       ``FE_DROPPED`` restart at zero. The other band carries on. Software restarts the channels.
    * - ``rst_ni``
      - Every core unit resets. Both FIFOs reset their read sides and, through a synchronized reset, their write
        pointers. Samples arriving during the reset are dropped and counted in the sample domain. After the reset the
@@ -199,8 +201,8 @@ valid outputs low, and RF samples arriving meanwhile are dropped and counted.
        register takes its reset value, every ring is idle with zero pointers, and the command queue, its status FIFO and
        the acquisition queue are empty. ``FE_DROPPED`` is the exception. It shows the sample domain's own count through
        a synchronizer, and the core reset does not clear that count, so a few cycles after the reset it reads the band's
-       count again, including the samples dropped during the reset. The memory-code RAM keeps its words. Host memory is
-       not touched.
+       count again, including the samples dropped during the reset. The memory-code RAM keeps its words, except that a
+       host write of a word that the reset interrupts may be lost. Host memory is not touched.
 
 A request that the master raises in the first cycle after ``rst_ni`` rises finds the decoder idle and is accepted in the
 next cycle, as at any other time (see Register bus). A slave transaction that a core reset interrupts is abandoned
@@ -208,6 +210,10 @@ without a response, and the master must raise it again. The AXI4 master abandons
 so an address may be left without all its data beats and a burst without its response. The host memory and interconnect
 must therefore be reset with ``rst_ni``, as AXI requires of both ends of one interface, and must return no response
 after the reset for a burst issued before it. A band reset never affects either AXI port.
+
+A band reset that starts while ``rst_ni`` is low raises no time-lost event, because the core has no history of the
+band then. It sets no discontinuity, raises no interrupt and leaves the band generation at zero, and the band starts
+as after a core reset.
 
 Samples and time
 ----------------
