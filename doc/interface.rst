@@ -612,6 +612,9 @@ free and every outcome listed is correct.
    * - a hardware event and a host write of ones to its W1C status bit in one cycle, or a band reset and a clear of
        the band's discontinuity (``FE_COMMIT`` bit 1) that reach the front end in one cycle
      - The bit stays set.
+   * - a host read and a hardware update of a one-word register in one cycle (an event or ring interrupt bit, a
+       counter such as ``EVENT_DROPPED``, ``RING_WR_PTR``, ``CMD_LEVEL``)
+     - The read returns the value of cycle a + 3, so an update made in that cycle is seen by the next read.
    * - a host read and a hardware update of a multi-word value
      - ``FE_CFG_INDEX`` and ``BAND_PUBLISHED``: a read of the low word captures the high word, so the pair read low
        first is consistent. ``TIME_NOW`` changes only at a write of ``TIME_CAPTURE``, so a read after the capture's
@@ -638,6 +641,9 @@ free and every outcome listed is correct.
      - The commit raises the generation. An update that the lane receives after the commit is dropped as stale, and
        whether a dump of the old track in flight at the commit still updates the old track is free. The new track
        starts from the reset loop state either way.
+   * - two command pushes
+     - The slave answers a push only after the queue's decision, so the second push is decided after the first. When
+       both name one channel and the first was accepted, the second is judged against the index of the first.
    * - two commands for one channel
      - They must name increasing samples, or the later one is rejected at the push (code 2). At most two take
        effect in one pass of the channel, and a further one whose sample lies in that pass is late.
@@ -654,6 +660,10 @@ free and every outcome listed is correct.
        the lane: stopped after a stop or a band reset, and judged against the new track after a start. A command
        whose push is being decided at that moment may be flushed or kept. Every command receives exactly one
        outcome.
+   * - an update commit and commands of that channel
+     - Nothing is flushed. Commands in the queue and in the shadow slots stay, the previous-command index is kept, and
+       each command is judged at its sample as before. In the lane the update changes only the tap offsets and the
+       code periods per integration (lane chapter, section Commits).
    * - a command push and a full status FIFO
      - A status entry is reserved at every push. A push that finds all 64 reserved gets SLVERR and leaves no trace.
    * - a start commit and a reset of the channel's band
@@ -664,7 +674,10 @@ free and every outcome listed is correct.
        For one written earlier, either outcome is correct, so software restarts a band's channels after the band's
        reset is seen.
    * - a host write of the memory-code RAM and a channel or job that reads the same words
-     - Not allowed. Software changes a code only while no channel or acquisition job uses it.
+     - Accesses reach the RAM one per cycle in grant order, and the host writes a word whole with its high half, so
+       each read returns the old or the new word. A code spans many words, so a channel or job that reads it while
+       it is rewritten can mix old and new words, and its dumps or records are then undefined. Software changes a
+       code only while no channel or acquisition job uses it.
    * - a record and a full host ring
      - The record is dropped, counted and leaves a sequence gap. An epoch set is dropped whole before it reaches the
        ring (see Measurement epochs).
@@ -674,6 +687,9 @@ free and every outcome listed is correct.
        were full.
    * - a record and a halted ring
      - The record is dropped and counted.
+   * - a record and a write of ``RING_CTRL`` that enables the ring
+     - A record taken while the ring is still idle is discarded without a sequence number or a count. The first
+       record taken once the ring runs gets sequence number 0.
    * - a ring's enable cleared while records of it are staged or in flight
      - They are still written and published, and the ring stays busy until then. Its base and size cannot be written,
        and its enable cannot be set, while it is busy (SLVERR).
@@ -691,6 +707,8 @@ free and every outcome listed is correct.
      - The old target decides the cycle after the commit strobe, no edge fires in the next three, and the new values
        decide from then on. The commit replaces an instant that the edge had just advanced (time base chapter,
        section PPS).
+   * - a PPS edge while ``pps_o`` is still high from the previous edge, or a write of ``PPS_PULSE`` during a pulse
+     - A new edge restarts the pulse with the width in force at that edge. A pulse in progress keeps its width.
    * - a phase step or rate change and a PPS instant
      - As the time base chapter, section Steering across an instant, gives for each case.
    * - a front-end overflow or gap and an epoch or integration
@@ -711,3 +729,12 @@ free and every outcome listed is correct.
    * - an acquisition push and a reset of the job's band
      - A capture job of that band ends with status BandReset or captures from the band's new sample count. Which one
        is free when the push and the reset are close together.
+   * - a band reset and a transfer on either AXI port or the other band's RF port
+     - The transfer is not affected.
+   * - a core reset and a transfer on either AXI port
+     - The transfer is abandoned without a response (see Clocks and resets).
+   * - a core reset and RF samples
+     - The samples are dropped and counted in ``FE_DROPPED``. Their indices are not reused, and the first entry popped
+       after the reset restarts the ring.
+   * - a band reset that starts during a core reset
+     - No time-lost event, discontinuity or interrupt follows, and the band generation stays at zero.
