@@ -168,8 +168,8 @@ In both, the block has ``nen_channels(CFG)`` channels, numbered band by band, so
 Clocks and resets
 -----------------
 
-Each band's sample domain holds only the input register, a 64-bit sample counter and the write side of an 8-entry
-asynchronous FIFO. Everything else is in the core domain. A sample clock may run up to 100 ppm fast against one eighth
+Each band's sample domain holds only the input register, a 64-bit sample counter, the drop counter behind
+``FE_DROPPED`` and the write side of an 8-entry asynchronous FIFO. Everything else is in the core domain. A sample clock may run up to 100 ppm fast against one eighth
 of the core clock (7.9992 core cycles per sample), and within that range no sample is dropped. A faster burst can
 overflow the FIFO. The missing indices then become overflow samples, and the front end catches up within the bound of
 the front-end chapter, section Overflow recovery. All resets are active low and asserted asynchronously. ``rst_ni``

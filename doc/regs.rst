@@ -112,7 +112,8 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - WO
      -
      - write ones to commit: 0 rate, 1 phase step, 2 PPS, 3 epoch schedule. The strobe reaches the time base in the
-       first cycle of the write's response, with the shadow values of that cycle.
+       first cycle of the block's response (the cycle before ``b_valid`` rises at the top), with the shadow values of
+       that cycle.
    * - 0x108
      - ``TIME_RATE``
      - RW
@@ -127,7 +128,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``TIME_CAPTURE``
      - WO
      -
-     - any write latches the time base of the cycle before its response into ``TIME_NOW``
+     - any write latches the time base of the cycle before the block's response into ``TIME_NOW``
    * - 0x11C, 0x120, 0x124
      - ``TIME_NOW_FRAC``, ``_LO``, ``_HI``
      - ROV
