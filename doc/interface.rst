@@ -68,7 +68,7 @@ In both, the block has ``nen_channels(CFG)`` channels, numbered band by band, so
    * - ``fft_max_points``, ``snapshot_samples``
      - 8,192, 32,768
      - 1,024, 4,096
-     - largest acquisition transform and snapshot
+     - largest acquisition transform and snapshot, a job that needs more is illegal (SLVERR at the push)
    * - ``acq_queue_depth``
      - 4
      - 4
