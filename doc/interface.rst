@@ -736,5 +736,9 @@ free and every outcome listed is correct.
    * - a core reset and RF samples
      - The samples are dropped and counted in ``FE_DROPPED``. Their indices are not reused, and the first entry popped
        after the reset restarts the ring.
+   * - a band reset and RF samples of that band
+     - Nothing is taken while ``sample_rst_ni[b]`` is low. From its release the sample counter runs from 0, and the
+       samples that arrive before the core side of the FIFO has left reset are dropped and counted in ``FE_DROPPED``,
+       so the first index popped equals that count. That entry restarts the ring.
    * - a band reset that starts during a core reset
      - No time-lost event, discontinuity or interrupt follows, and the band generation stays at zero.
