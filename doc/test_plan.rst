@@ -451,7 +451,7 @@ Unit tests
    * - ``dma_rings``
      - AXI4 bursts against their limits (length, 4 KB, ring end, four outstanding), publication after OKAY only, every record and sequence number, drops on a full ring, halt on SLVERR and recovery, reset in mid-traffic.
    * - ``dma_cmdq``
-     - Command queue with six lane models: every outcome and its order, a saturated channel not blocking others (R3), SLVERR on the 65th reservation (P4), flushes on stop, start and time loss in every cycle of a dispatch (P2), reset, and the command queue proof's properties bound in as concurrent SVA.
+     - Command queue with six lane models: every outcome and its order, a saturated channel not blocking others (R3), SLVERR on the 65th reservation (P4), flushes on stop, start and time loss, with a start and a time loss in every cycle of a dispatch (P2), reset, and the command queue proof's properties bound in as concurrent SVA.
    * - ``regs_map``
      - Scenario ``+scenario=regs_map`` of the shared top-level bench. ``nen_regs`` and ``nen_regs_chan`` alone against
        their headers on a clock of their own (SLVERR cases, interrupts, snapshot, commits, reset in mid-write with a

@@ -497,6 +497,8 @@ module tb_dma_cmdq;
     longint unsigned next_index[Channels];
     int unsigned slverr_before;
     int unsigned first_tag;
+    int unsigned flushed_before;
+    int unsigned applied_before;
 
     tb_seed(5);
     rst_n = 1'b0;
@@ -601,6 +603,25 @@ module tb_dma_cmdq;
       tick(20);
     end
     wait_all_done(20_000);
+
+    // The same with a time loss of band 1, which flushes channels 36 to 71.
+    flushed_before = outcomes[CmdFlushed];
+    applied_before = outcomes[CmdApplied];
+    for (int offset = 0; offset < 8; offset++) begin
+      push_command(40 + offset, ahead(500));
+      tick(offset);
+      band_lost = 2'b10;
+      for (int c = 36; c < Channels; c++) flush_requests.push_back(c);
+      tick();
+      band_lost = 2'b00;
+      tick(20);
+    end
+    wait_all_done(20_000);
+    if (outcomes[CmdFlushed] == flushed_before || outcomes[CmdApplied] == applied_before) begin
+      $fatal(1, "time loss during a dispatch: %0d flushed, %0d applied", outcomes[CmdFlushed] - flushed_before,
+             outcomes[CmdApplied] - applied_before);
+    end
+    checks++;
 
     // PUSHES RACING FLUSHES
     // A push in progress when its channel is flushed may be flushed or kept, and
