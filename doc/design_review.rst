@@ -134,8 +134,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        the slots held indices near 4.8 billion and blocked the channel for 100 s.
      - A stop, start or time loss returns every queued and shadowed command of the channel with a flushed status and
        clears its previous-command index.
-     - ``dma_cmdq`` (flush on stop, start and band time loss in every cycle of a dispatch), ``lane`` and ``lane_unit``
-       (shadow slots returned as flushed).
+     - ``dma_cmdq`` (flush on stop, start and band time loss, and a start and a band time loss in every cycle of a
+       dispatch), ``lane`` and ``lane_unit`` (shadow slots returned as flushed).
    * - P3
      - medium
      - After a band-1 reset, an epoch named a band-1 sample 100 s ahead of the restarted channel, so its lane sent
