@@ -247,7 +247,9 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - ``lane_unit`` (a start behind an open epoch with the gatherer stalled for 4,220 cycles, a restart behind a
        time loss with the gatherer taking one entry in six cycles, and the 270 orders of A7), and ``top_hold`` at the
        top level (a start on a lane that holds an epoch cut by a second epoch commit, with the measurement ring out of
-       room, granted within 17 cycles while the next epoch waited 61,731 cycles at the port).
+       room, granted within 17 cycles while the next epoch waited 61,731 cycles at the port). ``top_hold`` was not
+       run against the earlier hold rule, and it holds the gatherer by ring room rather than by AXI backpressure, a
+       listed known issue.
    * - A10
      - low
      - The RTL run of ``top_lock`` placed the noise tap 4 chips from the prompt for every PRN. For PRNs 2, 3 and 4
@@ -299,9 +301,10 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        ``StageFollowsAddress``, ``StageFollowsData``, ``StageFollowsEnables``, ``StageFollowsWrite`` and
        ``StageFollowsRead``, the unit tests of the RAM users (unchanged check counts), and ``make synth`` of the
        users for the half-period setup cost (``nen_chctx`` +192.8 ps alone, and a 4.4 ps miss in the full design on its
-       context RAM path, a known issue).
-       ``make pnr BLOCK=nen_smem`` (second attempt) and ``make pnr BLOCK=nen_loop`` routed with the stage with no
-       miss. ``make pnr BLOCK=nen_epoch`` (fourth attempt) routed with the stage with no miss.
+       context RAM path, closed by A15). ``make pnr BLOCK=nen_loop`` routed with the stage with no miss, and
+       ``make pnr BLOCK=nen_epoch`` (fourth attempt) on the current wrapper. ``make pnr BLOCK=nen_smem`` (second
+       attempt) routed with no miss on the wrapper as first built, which loaded the read row register from the stage,
+       and was not run again on the current wrapper, a listed known issue.
    * - A15
      - medium
      - Synthesis of the full design missed setup at WC by 4.4 ps. The path ran in half a period from a lane's command
