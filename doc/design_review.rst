@@ -159,7 +159,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - A four-block all-coherent job of 8,192 points reaches (4 x 8,192)^2 x 98 = 1.05e11, above 2^36, and each
        coherent component reaches 229,376, beyond 16 bits.
      - The coherent-sum RAM holds 2 x 20 bits per point and the non-coherent accumulator is 38 bits.
-     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, peak 0.92 x 2^37). Note
+     - ``acq_unit`` and ``acq_search`` (all-coherent full-scale 8,192-point job, four blocks, bit-exact, with a peak of
+       at least 2^36 checked in ``acq_unit`` and 0.875 x 2^37 printed by ``acq_search``). Note
        that with rotation a point can reach 8 x sqrt(2), so the bound is ``|S|^2 <= 2^37``, still inside 38 bits.
    * - A1
      - medium
@@ -343,4 +344,5 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        index, secondary index and counts of the start state, and the code chapter refers to it.
      - ``lane`` (six contexts started on chips 0 to 5: 7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with
        and without a 10-chip secondary code, and a 5-chip memory code whose window begins two periods back, 1,504
-       dumps bit-exact, failing at the first dump with the old formula) and ``top_gate_wrap``.
+       dumps bit-exact, failing at the first dump with the old formula) and ``top_gate_wrap``. No test runs a code of
+       3 or 4 chips with a tap two periods back, a listed known issue.
