@@ -285,7 +285,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        macro pins failed hold at BC by up to 159.8 ps, past what hold repair could buffer.
      - A falling-edge stage between the access registers and the macros gives every macro pin half a period of hold
        margin and adds no cycle. The reset request and write flags run on an inverted clock from ``nen_clk_inv``.
-     - ``code_ram`` and ``code_fill`` (unchanged check counts, also on the macro models), the assertions
+     - ``code_ram`` and ``code_fill``, and since A14 ``code_ram_macros`` and ``code_fill_macros`` on the macro
+       models (unchanged check counts), the assertions
        ``RamFollowsAccess``, ``RamAddressFollowsAccess`` and ``RamDataFollowsAccess`` (replaced by those of A14),
        ``top_smoke``, and ``make pnr BLOCK=nen_code_ram`` (routed with no miss).
    * - A14
@@ -300,12 +301,14 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        now pass a register first, with no change of latency at the unit's ports.
      - ``common_ram_asap7`` and ``acq_fft`` on the macro models, with the wrapper assertions ``StageFollowsRequest``,
        ``StageFollowsAddress``, ``StageFollowsData``, ``StageFollowsEnables``, ``StageFollowsWrite`` and
-       ``StageFollowsRead``, the unit tests of the RAM users (unchanged check counts), and ``make synth`` of the
-       users for the half-period setup cost (``nen_chctx`` +192.8 ps alone, and a 4.4 ps miss in the full design on its
-       context RAM path, closed by A15). ``make pnr BLOCK=nen_loop`` routed with the stage with no miss, and
-       ``make pnr BLOCK=nen_epoch`` (fourth attempt) on the current wrapper. ``make pnr BLOCK=nen_smem`` (second
-       attempt) routed with no miss on the wrapper as first built, which loaded the read row register from the stage,
-       and was not run again on the current wrapper, a listed known issue.
+       ``StageFollowsRead``. The unit benches of the RAM users run again on the macro models (the ``_macros`` tests):
+       the code RAM, fill, ring, lane, loop and lock benches pass with the check counts of their behavioural builds,
+       and ``epoch_unit_macros``, ``dma_cmdq_macros`` and ``dma_rings_macros`` stop on a stage assertion, a listed
+       known issue. ``make synth`` of the users gives the half-period setup cost (``nen_chctx`` +192.8 ps alone, and a
+       4.4 ps miss in the full design on its context RAM path, closed by A15). ``make pnr BLOCK=nen_loop`` routed with
+       the stage with no miss, and ``make pnr BLOCK=nen_epoch`` (fourth attempt) on the current wrapper.
+       ``make pnr BLOCK=nen_smem`` (second attempt) routed with no miss on the wrapper as first built, which loaded
+       the read row register from the stage, and was not run again on the current wrapper, a listed known issue.
    * - A15
      - medium
      - Synthesis of the full design missed setup at WC by 4.4 ps. The path ran in half a period from a lane's command
