@@ -982,7 +982,8 @@ period after the registers in front of the wrapper and half a period before the 
   same cycle as before, and ``CodeRamReadLatency`` stays at three cycles.
 
 The behavioral arrays of simulation have no stage. Only testbenches that define ``NEN_ASAP7_MACROS`` run it
-(``common_ram_asap7`` for every macro shape of both wrappers, and ``acq_fft``), and the wrapper asserts at every
+(``common_ram_asap7`` for every macro shape of both wrappers, ``acq_fft``, and the ``_macros`` builds of ten unit
+benches in the test plan), and the wrapper asserts at every
 rising edge that the stage holds the wrapper's inputs, so an input that changes after the falling edge fails the
 run. The table gives the cost of the half period on the units with macros (``make synth SYNTH_BLOCKS=<unit>`` on the
 current sources, setup slack in ps at WC with ideal clocks). The unit builds table above predates the wrapper stage.
