@@ -153,7 +153,7 @@ Faults
    "m028","time","rtl/time/nen_time.sv","294","borrow0_q       <= diff0[SegWidth];","borrow0_q       <= diff0[SegWidth - 1];","time_pps"
    "m029","time","rtl/time/nen_time.sv","348","pps_q        <= 1'b1;","pps_q        <= 1'b0;","time_pps"
    "m030","time","rtl/time/nen_time.sv","579","epoch_index1_q[2*SegWidth-1:SegWidth] <= epoch_base1_high_q + epoch_addend1_high_q +","epoch_index1_q[2*SegWidth-1:SegWidth] <= epoch_base1_high_q - epoch_addend1_high_q +","time_pps"
-   "m031","acq","rtl/acq/nen_acq.sv","287","if (!rst_ni) begin","if (rst_ni) begin","acq_search"
+   "m031","acq","rtl/acq/nen_acq.sv","290","if (!rst_ni) begin","if (rst_ni) begin","acq_search"
    "m032","acq","rtl/acq/nen_acq_fft_rom.sv","1751","default: bank[12] = '0;","default: bank[12] = '1;","acq_fft"
    "m033","acq","rtl/acq/nen_acq_replica.sv","122","chips_q <= '0;","chips_q <= '1;","acq_search"
    "m034","acq","rtl/acq/nen_acq_replica.sv","213","assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? '0 : chips_q[chip_index_q[$clog2(","acq_search"

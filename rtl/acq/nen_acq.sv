@@ -141,6 +141,7 @@ module nen_acq
   acq_bin_peak_t                      best;
   logic           [  AcqBinWidth-1:0] best_bin;
   logic           [AcqNoiseWidth-1:0] noise;
+  logic                               read_table;
   logic           [  AcqBinWidth-1:0] read_bin;
   acq_bin_entry_t                     read_entry;
   logic                               reuse_ok;
@@ -170,6 +171,7 @@ module nen_acq
       .best_o          (best),
       .best_bin_o      (best_bin),
       .noise_o         (noise),
+      .read_i          (read_table),
       .read_bin_i      (read_bin),
       .read_entry_o    (read_entry)
   );
@@ -194,6 +196,7 @@ module nen_acq
       .best_i      (best),
       .best_bin_i  (best_bin),
       .noise_i     (noise),
+      .read_o      (read_table),
       .read_bin_o  (read_bin),
       .read_entry_i(read_entry),
       .rec_valid_o (rec_valid_o),

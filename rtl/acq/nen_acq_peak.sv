@@ -19,14 +19,15 @@ module nen_acq_peak
     output acq_bin_peak_t                      best_o,
     output logic           [  AcqBinWidth-1:0] best_bin_o,
     output logic           [AcqNoiseWidth-1:0] noise_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // bins stop at 64
+    // bin table, data in the cycle after the read
+    input  logic                               read_i,
     input  logic           [  AcqBinWidth-1:0] read_bin_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output acq_bin_entry_t                     read_entry_o
 );
 
   localparam int unsigned RankWidth = $clog2(AcqListEntries);
   localparam int unsigned DistanceWidth = AcqLagWidth + 1;
+  localparam int unsigned TableAddrWidth = $clog2(AcqMaxBins);
 
   // LAGS
   logic [AcqLagWidth-1:0] last_index;
@@ -124,13 +125,12 @@ module nen_acq_peak
   // ==========================================================================
   // BEST BIN AND NOISE
   // ==========================================================================
-  logic                               done_q;
-  logic           [  AcqBinWidth-1:0] bin_q;
-  logic           [AcqNoiseWidth-1:0] noise_q;
-  acq_bin_peak_t                      best_q;
-  logic           [  AcqBinWidth-1:0] best_bin_q;
-  acq_bin_entry_t [   AcqMaxBins-1:0] table_q;
-  logic                               top_above_q;
+  logic                              done_q;
+  logic          [  AcqBinWidth-1:0] bin_q;
+  logic          [AcqNoiseWidth-1:0] noise_q;
+  acq_bin_peak_t                     best_q;
+  logic          [  AcqBinWidth-1:0] best_bin_q;
+  logic                              top_above_q;
 
   // The top is held for two cycles before the bin finishes, so its comparison with the best takes a stage of its
   // own.
@@ -170,19 +170,31 @@ module nen_acq_peak
     end
   end
 
-  // The table is read only after the job's last bin, so it needs no reset.
-  always_ff @(posedge clk_i) begin
-    if (finish_q) begin
-      table_q[bin_q[$clog2(AcqMaxBins)-1:0]] <=
-          '{top: top_q, second_valid: second_valid_q, second: second_q};
-    end
-  end
+  // ==========================================================================
+  // BIN TABLE
+  // ==========================================================================
+  acq_bin_entry_t table_entry;
+
+  assign table_entry = '{top: top_q, second_valid: second_valid_q, second: second_q};
+
+  nen_ram_1r1w #(
+      .WORDS (AcqMaxBins),
+      .data_t(acq_bin_entry_t)
+  ) u_table (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (finish_q),
+      .waddr_i(bin_q[TableAddrWidth-1:0]),
+      .wdata_i(table_entry),
+      .re_i   (read_i),
+      .raddr_i(read_bin_i[TableAddrWidth-1:0]),
+      .rdata_o(read_entry_o)
+  );
 
   assign done_o = done_q;
   assign best_o = best_q;
   assign best_bin_o = best_bin_q;
   assign noise_o = noise_q;
-  assign read_entry_o = table_q[read_bin_i[$clog2(AcqMaxBins)-1:0]];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -216,6 +228,12 @@ module nen_acq_peak
 
   SecondFound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish_q |-> second_valid_q);
+
+  // A read in the cycle of a write to its word would return the old entry. Reads come only once every bin of the
+  // job is written, so that case never arises.
+  TableReadAfterLastBin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_i |-> done_q && !finish_q && read_bin_i < bin_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -18,8 +18,9 @@ module nen_acq_record
     input  acq_bin_peak_t                           best_i,
     input  logic           [       AcqBinWidth-1:0] best_bin_i,
     input  logic           [     AcqNoiseWidth-1:0] noise_i,
+    output logic                                    read_o,
     output logic           [       AcqBinWidth-1:0] read_bin_o,
-    input  acq_bin_entry_t                          read_entry_i,
+    input  acq_bin_entry_t                          read_entry_i,  // cycle after the read
     // record port
     output logic                                    rec_valid_o,
     input  logic                                    rec_ready_i,
@@ -103,6 +104,40 @@ module nen_acq_record
   end
 
   // ==========================================================================
+  // TABLE READS
+  // ==========================================================================
+  // The table answers in the next cycle, so each read names the entry taken in the next cycle. The best bin is
+  // read while the products are made and taken in the last cycle of RecordTest.
+  logic [AcqBinWidth-1:0] next_bin;
+  logic                   next_needed;
+  logic                   last_record;
+
+  assign last_record = 32'(first_bin_q) + EntriesPerRecord >= 32'(bins_q);
+
+  always_comb begin
+    next_needed = 1'b0;
+    next_bin = first_bin_q;
+    unique case (state_q)
+      RecordTest: begin
+        next_needed = 1'b1;
+        next_bin = multiply_q ? best_bin_q : first_bin_q;
+      end
+      RecordFill: begin
+        next_needed = 32'(entry_q) < EntriesPerRecord - 1;
+        next_bin = first_bin_q + AcqBinWidth'(entry_q) + 1'b1;
+      end
+      RecordBins: begin
+        next_needed = !last_record;
+        next_bin = first_bin_q + AcqBinWidth'(EntriesPerRecord);
+      end
+      default: ;
+    endcase
+  end
+
+  assign read_o = next_needed && (next_bin < bins_q);
+  assign read_bin_o = next_bin;
+
+  // ==========================================================================
   // CONTROL
   // ==========================================================================
   logic fill_read;
@@ -110,7 +145,6 @@ module nen_acq_record
 
   assign taken = offer_q && rec_ready_i;
   assign fill_read = (state_q == RecordFill);
-  assign read_bin_o = (state_q == RecordFill) ? first_bin_q + AcqBinWidth'(entry_q) : best_bin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,11 +194,10 @@ module nen_acq_record
           end
         end
 
-        // the table entry of the best bin is read while the products are made
         RecordTest: begin
-          second_valid_q <= read_entry_i.second_valid;
-          second_q <= read_entry_i.second;
           if (!multiply_q) begin
+            second_valid_q <= read_entry_i.second_valid;
+            second_q <= read_entry_i.second;
             state_q <= RecordFill;
           end
         end
@@ -182,7 +215,7 @@ module nen_acq_record
             offer_q <= 1'b0;
             entry_q <= '0;
             first_bin_q <= first_bin_q + AcqBinWidth'(EntriesPerRecord);
-            if (32'(first_bin_q) + EntriesPerRecord >= 32'(bins_q)) begin
+            if (last_record) begin
               state_q <= RecordResult;
             end else begin
               state_q <= RecordFill;
@@ -300,11 +333,29 @@ module nen_acq_record
 
   BestBinEntry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == RecordTest |-> read_entry_i.top == best_q);
+      state_q == RecordTest && !multiply_q |-> read_entry_i.top == best_q);
 
   SecondBelowBest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == RecordTest && read_entry_i.second_valid |-> read_entry_i.second.peak <= best_q.peak);
+      state_q == RecordTest && !multiply_q && read_entry_i.second_valid
+      |-> read_entry_i.second.peak <= best_q.peak);
+
+  // Each entry taken was read in the cycle before, at the bin it lands in.
+  BestBinRead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == RecordTest && !multiply_q |-> $past(
+      read_o
+  ) && $past(
+      read_bin_o
+  ) == best_bin_q);
+
+  FillRead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_read && 32'(first_bin_q) + 32'(entry_q) < 32'(bins_q) |-> $past(
+      read_o
+  ) && $past(
+      read_bin_o
+  ) == first_bin_q + AcqBinWidth'(entry_q));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -27,6 +27,7 @@ module nen_acq_search
     output acq_bin_peak_t                           best_o,
     output logic           [       AcqBinWidth-1:0] best_bin_o,
     output logic           [     AcqNoiseWidth-1:0] noise_o,
+    input  logic                                    read_i,
     input  logic           [       AcqBinWidth-1:0] read_bin_i,
     output acq_bin_entry_t                          read_entry_o
 );
@@ -276,6 +277,7 @@ module nen_acq_search
       .best_o       (best_o),
       .best_bin_o   (best_bin_o),
       .noise_o      (noise_o),
+      .read_i       (read_i),
       .read_bin_i   (read_bin_i),
       .read_entry_o (read_entry_o)
   );
