@@ -458,8 +458,9 @@ therefore enters the chain with no gap.
 
 The drain delivers the list from the top, one entry per cycle. ``nen_acq_peak`` takes the first entry as the bin's
 peak and keeps the first later entry outside the neighbourhood as its second, after two stages for the distance and
-the test. The peak, the second and its valid flag are written together into the bin table, a 64-entry table of flops.
-The lags L to N - 1 of half mode pass through the stream but are not valid.
+the test. The peak, the second and its valid flag are written together into the bin table in the cycle the bin
+finishes, one 103-bit word per bin of a 64-word RAM behind ``nen_ram_1r1w``. The lags L to N - 1 of half mode pass
+through the stream but are not valid.
 
 Every legal job has at least L = 512 valid lags in a bin, and at most five of them (the peak and four others) lie in
 the neighbourhood. A bin without a second peak therefore cannot occur in a legal job, and second_valid is set in the
@@ -470,6 +471,19 @@ every point passed on ranks below the entry kept.
 
 Once the last bin is in, ``nen_acq_record`` reads the best bin's entry of the table for the second peak while it makes
 both products of the detection test one bit per cycle. It then reads the table again, six entries per bin record.
+The table returns an entry in the cycle after its read, so the record writer reads each entry one cycle ahead:
+
+* In RecordTest the best bin is read in every cycle of the products, and its entry is taken in the last cycle, which
+  also reads the first entry of the first bin record.
+* In RecordFill entry e is taken while entry e + 1 is read.
+* While a bin record waits on the record port, the first entry of the next record is read in every cycle.
+
+No bin at or past the job's bin count is read. The reads ahead add no cycle, and the record writer still fills a bin
+record in six cycles.
+
+Every bin of the job is written before the first read, because the record writer starts only after the search has
+ended, and no search starts while it runs. A read therefore never meets a write of its word, the case in which the
+wrapper returns the old word. The assertion ``TableReadAfterLastBin`` in ``nen_acq_peak`` checks this.
 
 Records
 -------
@@ -634,7 +648,8 @@ which default to the ``nen_pkg`` types. A record is held with its valid until it
 RAMs
 ----
 
-Every RAM sits behind ``nen_ram_sp``, which maps arrays above 4,096 bits to the ASAP7 macros. The shapes are chosen
+Every RAM sits behind a wrapper, ``nen_ram_sp`` or, for the bin table, ``nen_ram_1r1w``, which maps arrays above
+4,096 bits to the ASAP7 macros. The shapes are chosen
 so that the macros are used without waste at ``NEN_CFG_DEFAULT``, whose figures the table gives. At other sizes the
 words per RAM scale with the configuration (section Sizes), and the points per word stay.
 
@@ -661,6 +676,10 @@ words per RAM scale with the configuration (section Sizes), and the points per w
      - 2,048 x 152, 4 points per word
      - 4 ``fakeram7_2048x39`` (4 of 156 bits unused)
      - one read and one write per 4 points
+   * - bin table (64 x 103)
+     - 64 x 103, one bin per word
+     - 2 ``fakeregfile_64x64`` (25 of 128 bits unused)
+     - one write per bin, one read per entry of a record
 
 The two sums are read-modify-write streams in single-port RAMs of wide words (``nen_acq_rmw``). The last point of
 each word reads the next word of the block (word 0 after the last), which waits in a register until its first
