@@ -25,7 +25,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        measures the wait of resumed contexts, and ``loop_unit`` drains 72 dumps in 1,210 cycles. At the top level
        all 72 channels dump in one millisecond, and every update is followed from its dump to the pass that applies
        it, which must start at the dump sample: ``top_r1`` for 2 ms in ``make test``, and ``make top-r1`` for 20 ms,
-       where the worst of 1,512 updates is in effect 1,206 cycles after its dump.
+       where the worst of 1,512 updates is in effect 1,206 cycles after its dump. That run was made before the
+       lane's start hold behind epochs and the registered late check, a listed known issue.
    * - R2
      - high
      - A band reset cleared only the FIFO write pointer. The read side replayed ten stale entries into the flushed ring
@@ -105,7 +106,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        time, so each has its own target and ``make test`` runs a fixed slice of it, as the test plan states
        (section Long runs): the 500 trials (``make acq-trials``, 10 in ``acq_trials``), the 50 ms run in both
        clock configurations (``make top-50ms``, which keeps 2,700 dump records bit-exact with no sample dropped,
-       2 ms in ``top_50ms``) and 20 ms of the update latency (``make top-r1``, 2 ms in ``top_r1``).
+       2 ms in ``top_50ms``) and 20 ms of the update latency (``make top-r1``, 2 ms in ``top_r1``). The three long
+       runs were last made on earlier sources (test plan, section Long runs), a listed known issue.
    * - R12
      - low
      - The PPS error word was measured against the instant, not the instant plus the offset, and overflowed with an
@@ -230,8 +232,9 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - The second peak is the largest sum of the best bin more than two lags from the peak (with the wrap in full
        mode). A sorted list of the six top-ranked lags of each bin finds it while the bin streams out, and the bin
        table keeps it beside the peak. The pass over the table after the last bin is gone.
-     - ``acq_unit`` and ``acq_search`` (bit-exact second peak of the best bin against the model),
-       ``make acq-trials`` (500 trials, every record bit-exact).
+     - ``acq_unit`` and ``acq_search`` (bit-exact second peak of the best bin against the model), and
+       ``acq_trials`` (the first 10 trials, every record bit-exact). ``make acq-trials`` was last run before this
+       rule, so its 500 trials do not cover it yet, a listed known issue.
    * - A9
      - high
      - The wait of a start commit behind epochs had no bound. Epochs were committed before band 1 delivered samples,
@@ -288,7 +291,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - ``code_ram`` and ``code_fill``, and since A14 ``code_ram_macros`` and ``code_fill_macros`` on the macro
        models (unchanged check counts), the assertions
        ``RamFollowsAccess``, ``RamAddressFollowsAccess`` and ``RamDataFollowsAccess`` (replaced by those of A14),
-       ``top_smoke``, and ``make pnr BLOCK=nen_code_ram`` (routed with no miss).
+       ``top_smoke``, and ``make pnr BLOCK=nen_code_ram`` (routed with no miss, with the stage still in the code
+       RAM). The code RAM was not laid out again after A14 moved the stage into the wrapper, a listed known issue.
    * - A14
      - low
      - In the ring and the epoch gatherer a rising-edge register drives a macro's write-data pin straight. At BC the
