@@ -132,8 +132,8 @@ path of the clock, in picoseconds.
      - 73 min (4,357 s in the flow, peak memory 6.0 GB)
 
 The run took every unit on the sources with the registered late check of the context control and the acquisition
-job check for a replica longer than one code period, so on the final RTL. A run on the sources with the late check
-alone gave +61.1 ps with 1,489,327 cells. Before the late check was registered the full design missed by 4.4 ps
+job check for a replica longer than one code period, before the acquisition bin table moved into a RAM. A run on the
+sources with the late check alone gave +61.1 ps with 1,489,327 cells. Before the late check was registered the full design missed by 4.4 ps
 (1,486,001 cells). Before the RAM wrappers' falling-edge stage it had 1,477,002 cells and +81.4 ps, with its worst path
 inside the lock unit, from ``write_valid_q`` through the forwarding compare into ``u_lock.u_core.write_result_q``.
 Before the acquisition, lock and epoch units were wired in, the full design was 807,179 cells with 43 macros and

@@ -121,7 +121,8 @@ others: `make test` 65 passed with `top_notch_near` listed, `make formal-ci` 6 t
 cover points. The commits after that run change only documents, `syn/config.mk` and five new build files of
 sub-units, which `make lint` and `make elab` were run on, and add a band time-loss case to `dma_cmdq` and the ten
 `_macros` builds of unit benches, which were run alone with `make test T=...` and not through `.ci/run` or
-`make coverage`. `.ci/run` prints no time per target, and it has not been
+`make coverage`. A later commit moves the acquisition bin table from flops into a RAM, and the runs made on it are
+listed under known issues. `.ci/run` prints no time per target, and it has not been
 timed on an idle machine.
 
 ## Measured results
@@ -153,13 +154,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | accumulators after 20 ms of full-scale input at +100 ppm, every tap at 80 per sample | 76,807,680 on 24 of 24 taps in both signs, no wrap | no overflow of the 32-bit accumulators | `make test T=lane` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis on the final RTL: cells, setup slack at WC | 1,491,063 cells (156 macros, 232,831 flops), +107.0 ps | no negative slack at 2.604 ns | `make synth` |
-| synthesis setup slack at WC: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis, before the acquisition bin table moved into a RAM: cells, setup slack at WC | 1,491,063 cells (156 macros, 232,831 flops), +107.0 ps | no negative slack at 2.604 ns | `make synth` |
+| synthesis setup slack at WC before the RAM wrappers' falling-edge stage: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
-| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
+| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000, the peak search before its bin table moved into a RAM), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 54 of the 55 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,431 line points, 99.1% of 1,772 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
@@ -212,7 +213,7 @@ and the two misses are listed under known issues.
 | `nen_acq_capture` | not routed | | | | 9,581 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_regs` | not routed | | | | 10,687 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
-| `nen_acq_peak` | not routed | | | | 42,453 cells, past 40,000 and without `CFG`. Not run (machine time), so whether it fits one layout is open. |
+| `nen_acq_peak` | not routed | | | | 42,453 cells, past 40,000 and without `CFG`, synthesized before the bin table moved into a RAM. Not run (machine time), so whether it fits one layout is open. |
 | `nen_top` | not routed | | | | 1,491,063 cells, too large for one layout. `make synth` gives +107.0 ps setup at WC. |
 
 ## Known issues
@@ -233,17 +234,20 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` on the current wrapper, `nen_acq_peak` (42,453 cells, so whether it fits one layout is open) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), `nen_acq_peak` (42,453 cells before its bin table moved into a RAM, so whether it fits one layout is open) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and neither gate-level run starts an acquisition job. `make gate` on the committed recipe passed `gate-reset`, and `make gate-track` then passed end to end on the gate scenario (32 dump records bit-exact, 40 min with the build, peak 4.9 GB); the 2 ms 50ms slice on gates was run from a build that an out-of-memory kill had interrupted and that its own make finished.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
-- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) and the peak search (42,453, of which 6,592 flops are the 64-entry bin table read as flops) are past the 40,000 cells of one layout.
+- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) is past the 40,000 cells of one layout. The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM and it has not been synthesized since.
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
-- `make top-acq` and `make top-lock-long` were run on the final RTL from one long build that `make top-acq` made, the lock runs started with the target's exact arguments on that build rather than through the target, which builds the bench again.
+- `make top-acq` and `make top-lock-long` were run on the RTL before the acquisition bin table moved into a RAM, from one long build that `make top-acq` made, the lock runs started with the target's exact arguments on that build rather than through the target, which builds the bench again.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of ten unit benches. Every other bench, the top level and the acquisition unit included, runs the behavioral arrays, which have no stage.
 - `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` fail on a stage assertion (`StageFollowsData` in the epoch gatherer's entry RAM, `StageFollowsEnables` in the command status FIFO and in a ring staging RAM). These benches change inputs at the falling edge, after the stage has loaded, so on the macros the epoch entry stores `locked_i` from before the change. Driving `locked_i` in the epoch bench, and the status pop in the command queue bench, just after the rising edge made both pass on the macros. The ring case was not traced. At the top level these inputs come from registers. The synthesis chapter asks for wrapper inputs from a register or a short multiplexer, but `locked_i` and the status pop reach a wrapper from the unit's ports within the cycle, and no chapter gives such a port a half-cycle limit. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - Codes of 3 to 5 chips: the lane chapter's tap rule places a chip before position 0 one period back, but a tap 4 chips behind chip 0 of a 3-chip code lies two periods back, where the C model's tap replica would read outside its code. No test runs a code shorter than 5 chips with such a tap.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room, but that scenario was not run against the earlier hold rule, so it is not shown to fail on it (`lane_unit` is), and it does not hold the record path with AXI backpressure, which the DMA chapter gives as the only way the gatherer's output waits.
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
-- The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change and before the unit took its sizes from `CFG`, and have not been repeated at full size.
+- The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
+- The coverage figures come from the last `.ci/run`. `make coverage` has not been run since the ten `_macros` builds, the band time-loss case of `dma_cmdq` and the acquisition bin table RAM were added, so the lines of the new table logic in `nen_acq_peak` and `nen_acq_record` are not yet measured.
+- The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
+- The acquisition bin table moved from flops into a 64-word RAM behind `nen_ram_1r1w` after the last `.ci/run`. On that RTL `make lint` passed on `nen_acq`, `nen_acq_peak` and `nen_acq_record` with the format check of every RTL file, `make elab` on `nen_acq_peak` and `nen_acq_record`, and `acq_small` passed. No top-level scenario, long run, `make coverage`, `make synth` or `make gate` has been run on it, and no bench runs the table on the macro models, where it is two `fakeregfile_64x64` behind the wrapper's falling-edge stage.
