@@ -250,4 +250,4 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
 - The coverage figures come from the last `.ci/run`. `make coverage` has not been run since the ten `_macros` builds, the band time-loss case of `dma_cmdq` and the acquisition bin table RAM were added, so the lines of the new table logic in `nen_acq_peak` and `nen_acq_record` are not yet measured.
 - The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
-- The acquisition bin table moved from flops into a 64-word RAM behind `nen_ram_1r1w` after the last `.ci/run`. On that RTL `make lint` passed on `nen_acq`, `nen_acq_peak` and `nen_acq_record` with the format check of every RTL file, `make elab` on `nen_acq_peak` and `nen_acq_record`, and `acq_unit` (848,410 search cycles, unchanged) and `acq_small` passed. No top-level scenario, long run, `make coverage`, `make synth` or `make gate` has been run on it, and no bench runs the table on the macro models, where it is two `fakeregfile_64x64` behind the wrapper's falling-edge stage.
+- The acquisition bin table moved from flops into a 64-word RAM behind `nen_ram_1r1w` after the last `.ci/run`. On that RTL `make lint` passed on `nen_acq`, `nen_acq_peak` and `nen_acq_record` with the format check of every RTL file, `make elab` on `nen_acq_peak` and `nen_acq_record`, and `acq_unit` (848,410 search cycles, unchanged) and `acq_small` passed. `acq_search` ran into the 30-minute test limit with its build on a machine loaded about fourfold, after printing the results of 16 jobs, and a second attempt was ended before it finished, so it has not passed on this RTL. No top-level scenario, long run, `make coverage`, `make synth` or `make gate` has been run on it, and no bench runs the table on the macro models, where it is two `fakeregfile_64x64` behind the wrapper's falling-edge stage.
