@@ -183,7 +183,7 @@ and the two misses are listed under known issues.
 | `nen_fe` | `make pnr BLOCK=nen_fe` | +552.4 / +1,660.0 | +56.4 / +22.1 | 0, 0 | Sample clock setup +16,725.3 / +16,706.5, hold +62.7 / +29.0. |
 | `nen_smem` | `make pnr BLOCK=nen_smem` | +531.2 / +951.4 | +51.4 / +36.4 | 0, 0 | Routed on the RAM wrapper as first built, with the read row register loaded from the stage. Not routed again on the current wrapper (machine time). |
 | `nen_code` | `make pnr BLOCK=nen_code` | +1,433.1 / +1,783.7 | +67.4 / +30.4 | 0, 0 | |
-| `nen_code_ram` | `make pnr BLOCK=nen_code_ram` | +667.1 / +977.2 | +72.8 / +32.6 | 0, 0 | Third attempt. |
+| `nen_code_ram` | `make pnr BLOCK=nen_code_ram` | +667.1 / +977.2 | +72.8 / +32.6 | 0, 0 | Third attempt, with the falling-edge stage still in the code RAM. Not routed again since the stage moved into the RAM wrapper. |
 | `nen_lane` | as `nen_corr`, `nen_chctx` and `nen_code` | | | | 103,838 cells, too large for one layout. |
 | lane output FIFOs (`u_dumps`, `u_latches` in `nen_lane`) | not routed | | | | About 17,700 cells in the lane's own logic. The only build file that holds them at their widths is `rtl/nen_lane.f`, past 40,000 cells even at `NEN_CFG_SMALL`. `nen_fifo_sync` from `rtl/nen_common.f` would be laid out at its 32-bit default, because the flow passes only `CFG`. |
 | `nen_corr` | `make pnr BLOCK=nen_corr` | +580.0 / +1,198.8 | +63.0 / +37.3 | 0, 0 | |
