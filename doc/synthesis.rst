@@ -593,9 +593,9 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
    * - ``nen_acq_peak``
      - sorted lag list, peak and second peak, bin table, best bin, noise
      - defaults
-     - 42,453
-     - none
-     - 1,079.1
+     - 5,462
+     - 2 ``fakeregfile_64x64``
+     - 746.0
      - ``make synth SYNTH_BLOCKS=nen_acq_peak``
    * - ``nen_acq_record``
      - detection test, bin and result records
@@ -612,11 +612,16 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
      - 1,430.6
      - ``make synth SYNTH_BLOCKS=nen_acq_fft_stage``
 
-Two sub-units are past the 40,000 cells of one layout at full size. The FFT engine takes ``CFG``, so
+The FFT engine is the only sub-unit past the 40,000 cells of one layout at full size. It takes ``CFG``, so
 ``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`` builds the 1,024-point engine from ``rtl/nen_acq_fft.f``.
-That run has not been made, so whether the reduced engine fits one layout is open. The peak search is
-just past the limit, and 6,592 of its 7,581 flops are the bin table (64 entries of 103 bits). The FFT engine took
-17 minutes to synthesize on one core, every other sub-unit less than three.
+That run has not been made, so whether the reduced engine fits one layout is open. The FFT engine took 17 minutes
+to synthesize on one core, every other sub-unit less than three.
+
+The peak search holds its 64-entry bin table (103 bits an entry) in two ``fakeregfile_64x64`` behind
+``nen_ram_1r1w``, and 1,106 flops remain. Its worst setup path runs from the ``read_i`` port into the wrapper's
+falling-edge input stage, which leaves half a period after the port budget. The full-design and ``nen_acq`` figures
+above were measured with the table in 6,592 flops and a 64-way read multiplexer (42,453 cells for the peak search
+alone), and have not been repeated.
 
 The FFT engine also has a build file for its stage module alone (``rtl/nen_acq_fft_stage.f``). The flow passes no
 parameter other than ``CFG``, so the stage is built at its defaults, a one-word delay and no rotation, which is the
@@ -1208,7 +1213,7 @@ the third epoch word (``0x98``) does not read as the first.
 Runs not made:
 
 * ``make pnr`` of ``nen_lock_core`` and ``nen_lock_regs``, of ``nen_smem`` on the current RAM wrapper, of
-  ``nen_acq_peak`` whole, and of ``nen_acq_wipe``, ``nen_acq_replica``, ``nen_acq_record``, ``nen_acq_capture``,
+  ``nen_acq_peak``, and of ``nen_acq_wipe``, ``nen_acq_replica``, ``nen_acq_record``, ``nen_acq_capture``,
   ``nen_acq_regs`` and ``nen_acq_spec``, for lack of machine time. An earlier attempt of ``nen_lock`` at
   ``NEN_CFG_SMALL`` (50,054 cells) was stopped in detailed routing to leave the machine's memory to another block,
   and it is not taken up again now that the unit is laid out as its sub-units.

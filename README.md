@@ -160,7 +160,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
-| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), peak search, the other eight | 144,169 and 42,453 cells (both past 40,000, the peak search before its bin table moved into a RAM), and 5,986 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
+| acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 54 of the 55 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,431 line points, 99.1% of 1,772 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
@@ -213,7 +213,7 @@ and the two misses are listed under known issues.
 | `nen_acq_capture` | not routed | | | | 9,581 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_regs` | not routed | | | | 10,687 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
-| `nen_acq_peak` | not routed | | | | 42,453 cells, past 40,000 and without `CFG`, synthesized before the bin table moved into a RAM. Not run (machine time), so whether it fits one layout is open. |
+| `nen_acq_peak` | not routed | | | | 5,462 cells and 2 macros. Not run (machine time). |
 | `nen_top` | not routed | | | | 1,491,063 cells, too large for one layout. `make synth` gives +107.0 ps setup at WC. |
 
 ## Known issues
@@ -234,10 +234,10 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), `nen_acq_peak` (42,453 cells before its bin table moved into a RAM, so whether it fits one layout is open) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), `nen_acq_peak` (5,462 cells and 2 macros since its bin table moved into a RAM) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and neither gate-level run starts an acquisition job. `make gate` on the committed recipe passed `gate-reset`, and `make gate-track` then passed end to end on the gate scenario (32 dump records bit-exact, 40 min with the build, peak 4.9 GB); the 2 ms 50ms slice on gates was run from a build that an out-of-memory kill had interrupted and that its own make finished.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
-- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) is past the 40,000 cells of one layout. The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM and it has not been synthesized since.
+- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) is past the 40,000 cells of one layout. The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - `make top-acq` and `make top-lock-long` were run on the RTL before the acquisition bin table moved into a RAM, from one long build that `make top-acq` made, the lock runs started with the target's exact arguments on that build rather than through the target, which builds the bench again.
@@ -250,4 +250,4 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
 - The coverage figures come from the last `.ci/run`. `make coverage` has not been run since the ten `_macros` builds, the band time-loss case of `dma_cmdq` and the acquisition bin table RAM were added, so the lines of the new table logic in `nen_acq_peak` and `nen_acq_record` are not yet measured.
 - The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
-- The acquisition bin table moved from flops into a 64-word RAM behind `nen_ram_1r1w` after the last `.ci/run`. On that RTL `make lint` passed on `nen_acq`, `nen_acq_peak` and `nen_acq_record` with the format check of every RTL file, `make elab` on `nen_acq_peak` and `nen_acq_record`, and `acq_unit` (848,410 search cycles, unchanged) and `acq_small` passed. `acq_search` ran into the 30-minute test limit with its build on a machine loaded about fourfold, after printing the results of 16 jobs, and a second attempt was ended before it finished, so it has not passed on this RTL. No top-level scenario, long run, `make coverage`, `make synth` or `make gate` has been run on it, and no bench runs the table on the macro models, where it is two `fakeregfile_64x64` behind the wrapper's falling-edge stage.
+- The acquisition bin table moved from flops into a 64-word RAM behind `nen_ram_1r1w` after the last `.ci/run`. On that RTL `make lint` passed on `nen_acq`, `nen_acq_peak` and `nen_acq_record` with the format check of every RTL file, `make elab` on `nen_acq_peak` and `nen_acq_record`, and `acq_unit` (848,410 search cycles, unchanged), `acq_small`, `acq_cfg` and `acq_search` (44 records of 21 jobs, 848,371 search cycles in the target case) passed. `make synth SYNTH_BLOCKS=nen_acq_peak` gives 5,462 cells with two `fakeregfile_64x64` and +746.0 ps setup at WC. No bench runs the table on the macro models, where it is two `fakeregfile_64x64` behind the wrapper's falling-edge stage.
