@@ -385,7 +385,7 @@ The master writes a ring as follows.
      - at most four bursts in total, whatever their rings, from address to response. One count serves all four
        rings, so a ring may hold all four.
    * - ``b_ready``
-     - high in every cycle after reset
+     - low in reset and in the first cycle after it, high in every cycle from then on
    * - publication
      - an OKAY or EXOKAY response moves ``RING_WR_PTR`` past the burst's records and sets interrupt bit 4 + r. The
        write pointer never covers a byte whose burst has not been answered.

@@ -33,7 +33,8 @@ An access answers SLVERR, with no effect and read data zero, when:
 * a write has a strobe other than all ones,
 * no register is mapped at the address,
 * it writes a read-only register or reads a write-only one,
-* it writes a ring's base or size while the ring is enabled or busy, or sets the enable of a ring that is busy,
+* it writes a ring's base or size while the ring is enabled or busy, or sets the enable of a ring whose enable is
+  clear while it is still busy (a write of 1 to an enabled ring is answered OKAY and changes nothing),
 * it writes a ring size outside 7 to 31,
 * it pushes a command and every status entry of the queue is reserved,
 * it pops the status FIFO while it is empty,
