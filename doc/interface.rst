@@ -31,8 +31,9 @@ Ports
      - write-only AXI4 master request and response
 
 Two configurations of ``nen_pkg::nen_cfg_t`` are built and tested. Every count, size and limit in this chapter and in
-the register headers is that of ``NEN_CFG_DEFAULT``. ``NEN_CFG_SMALL`` serves reduced layouts and the gate-level run.
-In both, the block has ``nen_channels(CFG)`` channels, numbered band by band, so band 1 holds the upper half.
+the register headers is that of ``NEN_CFG_DEFAULT``. ``NEN_CFG_SMALL`` serves reduced layouts and the gate-level run,
+and the limits that change with it are given under Reduced configuration. In both, the block has ``nen_channels(CFG)``
+channels, numbered band by band, so band 1 holds the upper half.
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +177,10 @@ the front-end chapter, section Overflow recovery. All resets are active low and 
 must be released by a reset synchronizer of the core clock, just after a rising edge of ``clk_i``. The RAM inputs are
 loaded on the falling edge, so the release reaches their enable flags half a period later and must meet their recovery
 time there. No port accepts a transfer while the logic behind it is in reset, so both AXI ports hold their ready and
-valid outputs low, and RF samples arriving meanwhile are dropped and counted. ``pps_o`` and every line of ``irq_o`` are
-low during a core reset.
+valid outputs low, and RF samples arriving meanwhile are dropped and counted. During a core reset ``pps_o`` and every
+line of ``irq_o`` are low and ``pps_error_o`` is zero. ``pps_error_o`` and ``PPS_ERROR`` stay zero after the reset
+until the first PPS edge. ``time_pps`` checks ``pps_o`` low while the time base alone is reset, and no test checks
+``pps_error_o`` or ``irq_o`` in reset (README, Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -246,10 +249,10 @@ The decoder adds three cycles to the timing that the registers chapter gives at 
 handshake and one behind its response. We count from the cycle a in which ``nen_top`` accepts the transaction
 (``aw_ready`` and ``w_ready``, or ``ar_ready``, high). A register of the main, channel or acquisition block executes
 the access in cycle a + 3. A written value is in force from cycle a + 4, a read returns the value of cycle a + 3, and
-``b_valid`` or ``r_valid`` rises in cycle a + 5. A command push waits in addition for the command queue's decision,
-and an access of the memory-code window, other than a write of a low half, for the code RAM. The tracking block
-executes in cycle a + 3 as well and answers one cycle later, in cycle a + 6. An address in no window is answered in
-cycle a + 2.
+``b_valid`` or ``r_valid`` rises in cycle a + 5. A command push waits in addition for the command queue's decision
+(bounded under Commands), and an access of the memory-code window, other than a write of a low half, for the code RAM.
+The tracking block executes in cycle a + 3 as well and answers one cycle later, in cycle a + 6. An address in no window
+is answered in cycle a + 2.
 
 The decoder accepts a write once AW and W are both valid, and a read once AR is valid, in the cycle after it finds them
 waiting while idle. When both kinds wait in that cycle it takes the write first, unless the transaction it served last
@@ -463,6 +466,16 @@ the queue keeps further commands of that channel waiting without holding back an
 takes at most two commands in one pass (a block, or the part of a block before or after a scalar or hybrid dump), and
 a later command whose sample lies in that pass is late.
 
+The command queue decides a push while the slave waits, and it runs one operation at a time, serving every pending
+flush before a push and a push before a dispatch. With the queue idle, ``b_valid`` of the push rises in cycle a + 8
+when it answers SLVERR or is rejected with code 4 or 3, and in cycle a + 10 otherwise. A dispatch in progress adds up
+to three cycles, and each channel flushed first adds 4 + 2 k cycles, where k is the number of its commands in the
+store. The longest wait comes from a reset of both bands and a start or stop commit taken during the push. Their
+flushes cover at most 73 channel lists holding at most 64 commands, so ``b_valid`` rises by cycle a + 433. Each
+further band reset during the wait adds up to 144 cycles, four for each channel of the band. ``dma_cmdq`` checks that
+the queue decides every push of its scenarios within 500 cycles of its strobe, and a push in the first cycle after a
+reset within five. No test reaches the longest wait (README, Known issues).
+
 A command for a running channel is always late when n lies before the first sample (512 B) of the channel's current
 track. A command is always applied, or answered 3 by the chip window rule at n, when all of the following hold. Here m
 is the index of the newest sample that the band's RF port has taken by the cycle in which ``CMD_PUSH`` is answered.
@@ -626,6 +639,17 @@ free and every outcome listed is correct.
        reads may see a channel's bit change between words.
    * - a front-end commit while an earlier one is still pending
      - The newer settings replace the pending ones, and the next entry popped adopts them.
+   * - a write of ``FE_COMMIT`` with bits 0 and 1 both set
+     - Both take effect in the same cycle, as two separate writes would. The staged settings are committed and the
+       sticky discontinuity is cleared, and neither action changes the other. A band reset that reaches the front
+       end in that cycle still leaves the discontinuity set. ``fe_reset`` drives the commit and the clear into the
+       front end in one cycle and checks the commit, but the discontinuity is already clear there, and no test
+       writes 3 to ``FE_COMMIT`` (README, Known issues).
+   * - a write of 1 to ``FE_SNAPSHOT`` and an update of a statistic of the band page in the same cycle
+     - The copy holds every statistic as it is in cycle a + 3, in which the write executes. A counter, estimate or
+       histogram bank that changes in that cycle is held at its value before the change, and the change shows once
+       the hold bit is cleared or written with 1 again. No test updates a statistic in the cycle of the
+       write (README, Known issues).
    * - a channel commit or a coefficient write while the previous one is busy
      - SLVERR, with no effect.
    * - a write of a staging register after a channel commit, front-end commit, command push, job push or
@@ -666,6 +690,13 @@ free and every outcome listed is correct.
        code periods per integration (lane chapter, section Commits).
    * - a command push and a full status FIFO
      - A status entry is reserved at every push. A push that finds all 64 reserved gets SLVERR and leaves no trace.
+   * - a write of ``CMD_STATUS_POP`` and an outcome entering the status FIFO in one cycle
+     - The pop removes the outcome that ``CMD_STATUS`` showed in cycle a + 3, and the new outcome stays behind it.
+       The pop is judged on ``CMD_STATUS`` bit 0 in cycle a + 3. An outcome that enters an empty FIFO is counted in
+       ``CMD_LEVEL`` bits 23:16 from the next cycle and reaches ``CMD_STATUS`` two cycles after that, so a pop
+       executing in between answers SLVERR. After a pop the next outcome, if there is one, is at the head before any
+       later access executes. ``dma_cmdq`` pops every head as soon as it is valid while outcomes keep entering, and
+       checks that every command receives exactly one outcome, in order per channel.
    * - a start commit and a reset of the channel's band
      - A start that the lane grants up to the cycle in which the band's time loss reaches it is stopped by the loss.
        Its generation stands, the channel is left stopped with no dump of the new track, and its commands are
@@ -673,6 +704,13 @@ free and every outcome listed is correct.
        that sets channel-block interrupt bit b, so a start written after that bit has been read set always runs.
        For one written earlier, either outcome is correct, so software restarts a band's channels after the band's
        reset is seen.
+   * - an update commit of a channel that a band reset or an overrun has stopped
+     - The lane takes the update as for a running channel. The generation is raised and reported in
+       ``CH_COMMIT_STATUS``, the loop state is reset, channel-block interrupt bit 5 is set, and the tap offsets and
+       code periods are written into the stopped context. The channel stays stopped and writes no dump. Nothing is
+       flushed, and each command of the channel that reaches the lane while it is stopped is answered 5. Only a start
+       commit runs the channel again, and it sets every field anew. No test commits an update to a stopped channel
+       (README, Known issues).
    * - a host write of the memory-code RAM and a channel or job that reads the same words
      - Accesses reach the RAM one per cycle in grant order, and the host writes a word whole with its high half, so
        each read returns the old or the new word. A code spans many words, so a channel or job that reads it while
@@ -701,6 +739,13 @@ free and every outcome listed is correct.
      - Both are recorded, in either order.
    * - an event edge and a pending record of the same input
      - The edge is dropped and counted.
+   * - a write of ``EVENT_CTRL`` and an edge on an event input
+     - An edge is judged by the settings in force in the cycle j + 1 in which the edge detector sees it (time base
+       chapter, section Events). The new settings therefore decide every edge whose record carries ``TB(j)`` with j
+       at least a + 3, and the old settings every earlier edge. The detector follows the input whether or not it is
+       enabled, so enabling an input or changing its edge selection never makes an edge of a level already present.
+       A record already pending when its input is disabled is still written. No test changes ``EVENT_CTRL`` while an
+       input moves (README, Known issues).
    * - an epoch commit and an epoch being handed to the lanes
      - The epoch is cut short (see Measurement epochs).
    * - a PPS commit and a PPS edge
@@ -742,3 +787,42 @@ free and every outcome listed is correct.
        so the first index popped equals that count. That entry restarts the ring.
    * - a band reset that starts during a core reset
      - No time-lost event, discontinuity or interrupt follows, and the band generation stays at zero.
+
+Reduced configuration
+---------------------
+
+``NEN_CFG_SMALL`` keeps the ports, the bus timing, the rings, the command queue and the event inputs of
+``NEN_CFG_DEFAULT``, and every register offset except the tracking registers of the channels it lacks. It has one lane
+of two contexts per band, so four channels, and the limits below change with it. The register headers carry the default values (``NEN_TRACK_CHANNELS`` is 72, for example), so ``regs_map``
+checks the default configuration only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - ``NEN_CFG_DEFAULT``
+     - ``NEN_CFG_SMALL``
+   * - channels of band 0 and band 1
+     - 0 to 35 and 36 to 71
+     - 0 and 1, and 2 and 3
+   * - command rejected as a bad channel (code 4), ``CH_COMMIT`` and ``LOOP_WRITE`` answering SLVERR
+     - channel 72 and above
+     - channel 4 and above
+   * - tracking channel maps
+     - words 0 to 2, bits 31:8 of word 2 read zero
+     - word 0 only, bits 31:4 read zero, words 1 and 2 unmapped (SLVERR)
+   * - ``CHAN_CFG(c)``, ``CHAN_ESTIMATE(c)``, ``CHAN_STATUS(c)``
+     - c from 0 to 71
+     - c from 0 to 3, the offsets of higher c unmapped
+   * - epoch set
+     - 73 records, leaves with 121 free records (see Measurement epochs)
+     - 5 records, leaves with 53 free records, so a measurement ring of 4 KB takes it
+   * - acquisition job
+     - 1,024 to 8,192 points, coherent times non-coherent sums times points up to 32,768
+     - 1,024 points only, coherent times non-coherent sums up to 4
+   * - memory-code RAM
+     - host port 7 of 8, granted within 8 cycles
+     - host port 3 of 4, granted within 4 cycles
+
+``acq_small`` checks the acquisition limits at ``NEN_CFG_SMALL``. No test checks the other limits of the table at that
+configuration (README, Known issues).

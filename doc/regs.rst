@@ -21,10 +21,11 @@ first unless the last transaction served was a write. After a reset the write go
 both kinds keep waiting. In the main, channel and acquisition blocks the access executes in the cycle after the address
 handshake, where a read takes its value and a write's new value is in force from the next cycle, and the response is
 valid in the second cycle after the handshake. Three cases answer later: a push waits in addition for the command
-queue's decision, an access of the memory-code window waits for the code RAM (see Memory-code window), and the tracking
-block answers in the third cycle. Every ready and valid output is a decode of the slave's state register, so all are low
-in reset. The slave is idle in the first cycle after reset ends, so a request raised then is accepted in the next cycle.
-A reset in the middle of a transaction abandons it, and the master must raise it again.
+queue's decision (interface chapter, section Commands), an access of the memory-code window waits for the code RAM (see
+Memory-code window), and the tracking block answers in the third cycle. Every ready and valid output is a decode of the
+slave's state register, so all are low in reset. The slave is idle in the first cycle after reset ends, so a request
+raised then is accepted in the next cycle. A reset in the middle of a transaction abandons it, and the master must
+raise it again.
 
 An access answers SLVERR, with no effect and read data zero, when:
 
@@ -300,7 +301,7 @@ Ring registers repeat for ring r (0 to 3) at 0x300 + 0x20 r, and their offsets b
      - ``CMD_STATUS_POP``
      - WO
      -
-     - any write removes the head outcome, SLVERR when there is none
+     - any write removes the head outcome, SLVERR when ``CMD_STATUS`` bit 0 is clear
 
 ``PPS_ERROR``, ``PPS_STATUS``, ``PPS_COUNT`` and ``PPS_TIME`` change only at a PPS edge, so the set read after its
 interrupt belongs to that edge until the next one. ``PPS_NEXT`` also changes at a PPS commit, which replaces the
@@ -435,7 +436,7 @@ committed, or the reset values if none was.
      - ``FE_COMMIT``
      - WO
      -
-     - 0 commit the staged settings, 1 clear the sticky discontinuity
+     - 0 commit the staged settings, 1 clear the sticky discontinuity (both may be set in one write)
    * - 0x20, 0x24
      - ``FE_CFG_INDEX_LO``, ``_HI``
      - ROV

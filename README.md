@@ -230,6 +230,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `.ci/run` took 44 minutes on four processors and, in an earlier version, 55 minutes on two, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it), and interrupt line 0 is checked high after a PPS edge in `top_time` but not low after its clear (lines 1 to 5 are checked both ways).
+- Some outcomes of the interface chapter are read from the RTL and checked by no test, because no test was written for them: an update of a front-end statistic in the cycle of a `FE_SNAPSHOT` write, a write of 3 to `FE_COMMIT` (`fe_reset` drives the commit and the clear into the front end together, but with the discontinuity already clear), an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), an update commit of a channel that a band reset or an overrun stopped, the `NEN_CFG_SMALL` limits other than those of acquisition, and the longest wait of a command push (its response 433 cycles after it is accepted, with both bands reset during it), where `dma_cmdq` checks each push of its scenarios against 500 cycles.
 - `make top-50ms` and `make top-r1` were last run before the lane's start hold behind epochs and the registered late check of the context control, and `make acq-trials` before the second-peak rule of the best bin and the replica period check. No run of them on the current sources is recorded. Their slices in `make test` (`top_50ms`, `top_r1`, `acq_trials`) pass on the current sources.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
