@@ -70,6 +70,6 @@
     cfg.code_frac = CodeFracWidth'(longint'(frac_of(position) * 281474976710656.0));
     cfg.secondary_index = '0;
     cfg.start_block = block_num_t'(start_block);
-    cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - int'(WindowBehind), 0);
+    cfg.code_state = model_start_state(cfg);
     return cfg;
   endfunction

@@ -158,6 +158,13 @@ package nen_model_dpi;
     return st;
   endfunction
 
+  // Start state of a channel, the generator before the chip WindowBehind chips behind the start chip. The position
+  // is formed as a signed int, because WindowBehind is unsigned and the difference would wrap to a large number.
+  function automatic code_gen_state_t model_start_state(chan_cfg_t cfg);
+    int position = int'(cfg.code_chip) - int'(WindowBehind);
+    return model_code_state_at(cfg.code, position, int'(cfg.secondary_index));
+  endfunction
+
   function automatic int model_cmd_check(chandle h, nco_cmd_t c);
     return nen_model_cmd_check(h, longint'(c.index), int'(c.set_carr_step), int'(c.carr_step),
                                int'(c.set_code_step), longint'(c.code_step), int'(c.carr_adjust),

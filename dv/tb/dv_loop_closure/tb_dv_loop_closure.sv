@@ -102,7 +102,7 @@ module tb_dv_loop_closure;
     cfg.code_chip = CodeChipWidth'(longint'($floor(position)));
     cfg.code_frac = CodeFracWidth'(longint'(frac_of(position) * 281474976710656.0));
     cfg.start_block = block_num_t'(StartBlock);
-    cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
+    cfg.code_state = model_start_state(cfg);
     return cfg;
   endfunction
 

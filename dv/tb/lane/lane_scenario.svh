@@ -687,8 +687,7 @@
       cfg[c].first_dump_epoch = 1;
       cfg[c].code_chip = CodeChipWidth'(chips[c]);
       cfg[c].secondary_index = (cfg[c].code.secondary_length == 0) ? '0 : CodeChipWidth'(1);
-      cfg[c].code_state = model_code_state_at(cfg[c].code, chips[c] - int'(WindowBehind),
-                                              int'(cfg[c].secondary_index));
+      cfg[c].code_state = model_start_state(cfg[c]);
       watch_dumps[c] = 1'b1;
       watched_dumps[c].delete();
       start_context(c, cfg[c]);
@@ -771,7 +770,7 @@
       cfg[c].carr_step = 32'(direction[c] * FullScaleStep);
       cfg[c].carr_phase = (direction[c] > 0) ? 32'(quadrant_start[c]) << 26 : (32'(quadrant_start[c] + 1) << 26) - 1;
       cfg[c].start_block = block_num_t'(start);
-      cfg[c].code_state = model_code_state_at(cfg[c].code, 687 - WindowBehind, 0);
+      cfg[c].code_state = model_start_state(cfg[c]);
       watch_dumps[c] = 1'b1;
       watched_dumps[c].delete();
       start_context(c, cfg[c]);

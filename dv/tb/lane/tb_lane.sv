@@ -906,8 +906,7 @@ module tb_lane;
     cfg.code_chip = CodeChipWidth'(pick(length));
     cfg.secondary_index = cfg.code.secondary_length == 0 ? '0 : CodeChipWidth'(pick(cfg.code.secondary_length));
     cfg.start_block = block_num_t'(start_block);
-    cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - int'(WindowBehind),
-                                          int'(cfg.secondary_index));
+    cfg.code_state = model_start_state(cfg);
     return cfg;
   endfunction
 

@@ -175,8 +175,7 @@
       if (s.code.secondary_length != 0)
         cfg.secondary_index = CodeChipWidth'(longint'(period) % longint'(s.code.secondary_length));
       cfg.start_block = block_num_t'(StartBlock);
-      cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind,
-                                           int'(cfg.secondary_index));
+      cfg.code_state = model_start_state(cfg);
       return cfg;
     endfunction
 

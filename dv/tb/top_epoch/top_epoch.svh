@@ -532,7 +532,7 @@
       cfg.code_chip = CodeChipWidth'($urandom_range(0, int'(cfg.code.length) - 1));
       cfg.code_frac = {16'($urandom()), 32'($urandom())};
       cfg.start_block = block_num_t'(start_block);
-      cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
+      cfg.code_state = model_start_state(cfg);
       return cfg;
     endfunction
 
@@ -548,7 +548,7 @@
       cfg.code_frac = CodeFracWidth'(start);
       cfg.first_dump_epoch = 32'((start + advance) / period);
       cfg.int_periods = 1;
-      cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - WindowBehind, 0);
+      cfg.code_state = model_start_state(cfg);
       check(model_chan_start(probe, cfg) == 0, "probe start");
       check(nen_model_chan_epoch_sample(probe, int'(cfg.first_dump_epoch), 200_000) == t, $sformatf(
             "code wrap of the probe at %0d, wanted %0d",

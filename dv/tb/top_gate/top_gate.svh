@@ -75,8 +75,7 @@
     endfunction
 
     // Start state from the generator's truth at index 0. With a start chip below WindowBehind the
-    // window's first chip lies in the previous period. The chip position is formed as a signed int,
-    // because WindowBehind is unsigned and would turn the difference into a large positive number.
+    // window's first chip lies in the previous period.
     function automatic chan_cfg_t start_cfg(signal_t s);
       chandle generator = (s.band == 0) ? u_rf0.generator : u_rf1.generator;
       real chips = nen_gen_dpi_code_phase(generator, 0, 0);
@@ -95,7 +94,7 @@
       cfg.code_chip = CodeChipWidth'(longint'($floor(position)));
       cfg.code_frac = CodeFracWidth'(longint'(frac_of(position) * 281474976710656.0));
       cfg.start_block = '0;
-      cfg.code_state = model_code_state_at(cfg.code, int'(cfg.code_chip) - int'(WindowBehind), 0);
+      cfg.code_state = model_start_state(cfg);
       return cfg;
     endfunction
 
