@@ -381,13 +381,17 @@ static int tap_replica(const nen_chan_t *ch, int t) {
   int sl = c->secondary_length;
   int pos = (int)s->K + d;
   int x = s->X;
-  if (pos < 0) {
+
+  /* a code shorter than the tap reach puts the chip two periods away */
+  while (pos < 0) {
     pos += L;
     if (sl) x = (x + sl - 1) % sl;
-  } else if (pos >= L) {
+  }
+  while (pos >= L) {
     pos -= L;
     if (sl) x = (x + 1) % sl;
   }
+
   int b = ch->primary[pos] ^ (sl ? ch->secondary[x] : 0);
   return (b ^ ((c->subcarrier >> slot) & 1)) ? -1 : 1;
 }

@@ -604,6 +604,75 @@ static void test_window(const case_t *c) {
   nen_ring_free(ring);
 }
 
+/* ========================================================================== */
+/* CODES OF 3 TO 5 CHIPS                                                       */
+/* ========================================================================== */
+
+/* Accumulators against the chip sequence counted from chip 0 of the start period, with no wrap rule of the model.
+   On a 3-chip code the taps four chips from the prompt lie two periods away. */
+static void test_short(const case_t *c) {
+  int length = (int)get_int(c, "length", 3);
+  int secondary_length = (int)get_int(c, "secondary", 0);
+  int chip = (int)get_int(c, "chip", 0);
+  int secondary_index = (int)get_int(c, "secondary_index", 0);
+  unsigned subcarrier = (unsigned)get_int(c, "subcarrier", 0);
+  uint64_t code_step = (uint64_t)get_int(c, "code_step", 1ll << 45);
+  uint64_t code_frac = (uint64_t)get_int(c, "code_frac", 0) & MASK48;
+  static const int16_t taps[NEN_TAPS] = {256, 100, 0, -100, -256, -193};
+  int samples = 2 * NEN_BLOCK_SAMPLES;
+  uint64_t start = 40 * NEN_BLOCK_SAMPLES;
+
+  nen_rng_t rng;
+  nen_rng_seed(&rng, (uint64_t)get_int(c, "seed", 11));
+  nen_ring_t *ring = random_ring(&rng, start, start + (uint64_t)samples);
+  uint8_t *primary = random_code(&rng, (uint32_t)length);
+  uint8_t *secondary = random_code(&rng, secondary_length ? (uint32_t)secondary_length : 1u);
+
+  nen_chan_cfg_t cfg;
+  base_cfg(&cfg, length, start);
+  for (int t = 0; t < NEN_TAPS; t++) cfg.tap_offset[t] = taps[t];
+  cfg.code.secondary_length = (uint16_t)secondary_length;
+  cfg.code.subcarrier = (uint16_t)subcarrier;
+  cfg.code_chip = (uint16_t)chip;
+  cfg.secondary_index = (uint16_t)secondary_index;
+  cfg.code_step = code_step;
+  cfg.code_frac = code_frac;
+  nen_chan_t *ch = nen_chan_new(6);
+  check(nen_chan_start_table(ch, &cfg, primary, secondary) == 0, "start");
+  check(nen_chan_run(ch, ring, start + (uint64_t)samples, NULL, NULL, NULL) == NEN_RUN_DONE, "run");
+  const nen_chan_state_t *s = nen_chan_state(ch);
+
+  /* carrier phase and step zero, so the wipe-off is 7 I and 7 Q */
+  int64_t expect[NEN_TAPS][2] = {{0}};
+  for (int n = 0; n < samples; n++) {
+    uint8_t sample;
+    nen_block_flags_t flags;
+    check(nen_ring_read(ring, start + (uint64_t)n, &sample, &flags) == 0, "ring read");
+    int i = (int)(int8_t)(uint8_t)(sample << 4) >> 4;
+    int q = (int)(int8_t)sample >> 4;
+    uint64_t position = ((uint64_t)chip << 48) + code_frac + (uint64_t)n * code_step;
+    for (int t = 0; t < NEN_TAPS; t++) {
+      int p = (int)((position >> 42) & 63) + taps[t];
+      int64_t at = (int64_t)(position >> 48) + (int64_t)floor(p / 64.0);
+      int64_t period = (int64_t)floor((double)at / length);
+      int b = primary[at - period * length];
+      int64_t x = (secondary_index + period) % (secondary_length ? secondary_length : 1);
+      if (secondary_length) b ^= secondary[x < 0 ? x + secondary_length : x];
+      b ^= (int)((subcarrier >> ((p & 63) >> 2)) & 1);
+      expect[t][0] += (b ? -7 : 7) * i;
+      expect[t][1] += (b ? -7 : 7) * q;
+    }
+  }
+  for (int t = 0; t < NEN_TAPS; t++)
+    check(s->acc[t][0] == expect[t][0] && s->acc[t][1] == expect[t][1],
+          "%d-chip code from chip %d, tap %d: (%d, %d), chip sequence (%lld, %lld)", length, chip, t, s->acc[t][0],
+          s->acc[t][1], (long long)expect[t][0], (long long)expect[t][1]);
+  nen_chan_free(ch);
+  nen_ring_free(ring);
+  free(primary);
+  free(secondary);
+}
+
 /* Full-scale input for 20 ms at the fast clock stays below 2^31. */
 static void test_fullscale(const case_t *c) {
   double ms = get(c, "ms", 20.0);
@@ -1402,6 +1471,7 @@ int nen_model_selftest(const char *path, int *checks_out) {
     else if (!strcmp(c.kind, "command")) test_command(&c);
     else if (!strcmp(c.kind, "fullscale")) test_fullscale(&c);
     else if (!strcmp(c.kind, "window")) test_window(&c);
+    else if (!strcmp(c.kind, "short")) test_short(&c);
     else if (!strcmp(c.kind, "gen_codes")) test_gen_codes();
     else if (!strcmp(c.kind, "loop")) test_loop(&c);
     else if (!strcmp(c.kind, "code")) test_code(&c);
