@@ -114,11 +114,17 @@ package lane_ref_pkg;
       return (cfg.secondary_length == 0) ? 1 : int'(cfg.secondary_length);
     endfunction
 
-    // chip at position pos of the period with secondary index x, pos from -L to 2L - 1
+    // chip at position pos of the period with secondary index x, one secondary step per period crossed
     function bit chip(int pos, int x);
       int sl = slength();
-      if (pos < 0) return primary[pos+length] ^ secondary[(x+sl-1)%sl];
-      if (pos >= length) return primary[pos-length] ^ secondary[(x+1)%sl];
+      while (pos < 0) begin
+        pos += length;
+        x = (x + sl - 1) % sl;
+      end
+      while (pos >= length) begin
+        pos -= length;
+        x = (x + 1) % sl;
+      end
       return primary[pos] ^ secondary[x];
     endfunction
 
@@ -127,9 +133,9 @@ package lane_ref_pkg;
       int pos = k - int'(WindowBehind);
       int sx = x;
       code_gen_state_t s;
-      if (pos < 0) begin
+      while (pos < 0) begin
         pos += length;
-        sx = (x + slength() - 1) % slength();
+        sx = (sx + slength() - 1) % slength();
       end
       s = state_at[pos];
       s.secondary_index = (cfg.secondary_length == 0) ? '0 : CodeChipWidth'(sx);
