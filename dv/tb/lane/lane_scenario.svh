@@ -709,6 +709,165 @@
   endtask
 
   // ==========================================================================
+  // CODES OF 3 TO 5 CHIPS
+  // ==========================================================================
+
+  // Each length starts at chips 0, 1 and 2, so the window start lies one or two periods back, and the very early and
+  // very late taps reach two periods away on the 3-chip code. Each round swaps the sources, secondary codes and
+  // subcarriers of the round before. The first round adds three codes that wrap every 12 to 40 samples.
+  localparam int ShortCodeRounds = 2;
+  localparam int ShortCodeGrid = 9;
+  localparam int ShortCodeBlocks = 12;
+
+  // an LFSR code, or a memory code with both chip values in its period
+  function automatic code_cfg_t short_random_code(int c, code_source_e source, int unsigned length,
+                                                  int unsigned secondary_length);
+    code_cfg_t   code;
+    logic [63:0] word = {next_random(), next_random()};
+    int unsigned ones = 0;
+    if (source == CodeLfsr) return lfsr_code(c, length, secondary_length);
+    code = memory_code(c, length, secondary_length);
+    for (int unsigned j = 0; j < length; j++) ones += int'(word[j]);
+    if (ones == 0) word[0] = 1'b1;
+    if (ones == length) word[0] = 1'b0;
+    u_code_ram.load(64 * c, word);
+    nen_model_code_ram_write(64 * c, word);
+    return code;
+  endfunction
+
+  function automatic chan_cfg_t short_cfg(int c, longint start_block, code_source_e source, int unsigned length,
+                                          int unsigned chip, int unsigned secondary_length, bit boc,
+                                          chan_mode_e mode, real mchips, int unsigned periods);
+    chan_cfg_t cfg = make_cfg(c, start_block, mode, 1023, rate_step(mchips), periods);
+    cfg.code = short_random_code(c, source, length, secondary_length);
+    cfg.code.subcarrier = boc ? 16'h00ff : 16'h0000;
+    cfg.tap_offset[TapVeryEarly] = 10'sd256;
+    cfg.tap_offset[TapVeryLate] = -10'sd256;
+    cfg.code_chip = CodeChipWidth'(chip);
+    cfg.secondary_index = (secondary_length == 0) ? '0 : CodeChipWidth'(pick(secondary_length));
+    cfg.code_state = model_start_state(cfg);
+    return cfg;
+  endfunction
+
+  // periods per integration for about 400 to 1,200 samples
+  function automatic int unsigned short_periods(int unsigned length, real mchips);
+    real period = real'(length) * 48.0 / mchips;
+    int unsigned periods = int'(real'(400 + pick(800)) / period);
+    return (periods < 1) ? 1 : (periods > 255) ? 255 : periods;
+  endfunction
+
+  // largest number of dumps of the context inside one block
+  function automatic int unsigned dumps_in_one_block(int c);
+    int unsigned best = 0;
+    int unsigned count = 0;
+    longint block = -1;
+    foreach (watched_dumps[c][k]) begin
+      longint b = longint'(watched_dumps[c][k].index) / 512;
+      count = (b == block) ? count + 1 : 1;
+      block = b;
+      if (count > best) best = count;
+    end
+    return best;
+  endfunction
+
+  task automatic short_codes();
+    real rates[4] = '{1.023, 2.5, 5.115, 10.23};
+    chan_mode_e modes[3] = '{ModeScalar, ModeVector, ModeHybrid};
+    int unsigned dumps_before = dumps_checked;
+    int unsigned rejects_before = window_rejects;
+    int unsigned first_tag = next_tag;
+    int unsigned moves = 0;
+    int unsigned applied = 0;
+
+    for (int r = 0; r < ShortCodeRounds; r++) begin
+      chan_cfg_t cfg[Contexts];
+      int contexts = (r == 0) ? Contexts : ShortCodeGrid;
+      longint first = u_ring.published + 2;
+      longint base = (first + 3) * 512;
+
+      // the grid of lengths and start chips, then the fast wraps
+      for (int c = 0; c < ShortCodeGrid; c++) begin
+        real mchips = rates[pick(4)];
+        int unsigned length = 3 + c % 3;
+        code_source_e source = ((c + r) % 2 == 0) ? CodeMemory : CodeLfsr;
+        int unsigned secondary_length = ((c / 2 + r) % 2 == 1) ? 3 + 2 * pick(3) : 0;
+        cfg[c] = short_cfg(c, first, source, length, c / 3, secondary_length, (c + 2 * r) % 3 == 1,
+                           modes[(c + r) % 3], mchips, short_periods(length, mchips));
+      end
+      if (r == 0) begin
+        cfg[9] = short_cfg(9, first, CodeMemory, 3, 0, 7, 1'b1, ModeVector, 12.0, 1);
+        cfg[10] = short_cfg(10, first, CodeLfsr, 4, 2, 5, 1'b0, ModeScalar, 12.0, 2);
+        cfg[11] = short_cfg(11, first, CodeMemory, 5, 1, 0, 1'b0, ModeHybrid, 6.0, 1);
+      end
+      for (int c = 0; c < contexts; c++) begin
+        watch_dumps[c] = 1'b1;
+        watched_dumps[c].delete();
+        start_context(c, cfg[c]);
+      end
+      epochs_on = 1'b1;
+
+      // +2 and -2 chips mid-block, on odd and even samples
+      for (int c = 0; c < contexts; c++) begin
+        send_command(c, adjust_command(base + 97 + 13 * c, 64'sd562949953421312));
+        send_command(c, adjust_command(base + 512 + 250 + 11 * c, -64'sd562949953421312));
+      end
+      for (int c = 0; c < contexts; c++) wait_cursor(c, base + 1024);
+
+      // -2 chips just after a code epoch, which borrows a period, and +2 chips later in the block
+      for (int c = 0; c < contexts; c++) begin
+        longint e;
+        sync(c);
+        e = future_epoch(c, 1536);
+        send_command(c, adjust_command(e + 1, -64'sd562949953421312));
+        send_command(c, adjust_command(e + 300, 64'sd562949953421312));
+      end
+
+      for (int c = 0; c < contexts; c++) wait_cursor(c, (first + ShortCodeBlocks) * 512);
+      epochs_on = 1'b0;
+      wait (epoch_block < 0);
+      for (int c = 0; c < contexts; c++) begin
+        sync(c);
+        stop_context(c);
+        sync(c);
+        watch_dumps[c] = 1'b0;
+        check(watched_dumps[c].size() >= 4, $sformatf("short codes round %0d: ctx %0d (%0d chips) dumped %0d times",
+                                                      r, c, cfg[c].code.length, watched_dumps[c].size()));
+        if (c >= ShortCodeGrid) begin
+          check(dumps_in_one_block(c) >= 10, $sformatf("short codes: ctx %0d dumped at most %0d times in a block",
+                                                       c, dumps_in_one_block(c)));
+          $display("short codes: ctx %0d, %0d chips, %0d dumps in one block", c, cfg[c].code.length,
+                   dumps_in_one_block(c));
+        end
+      end
+
+      // Entries of stopped and idle contexts can leave the lane after their last model step.
+      wait_cycles(100);
+      for (int c = 0; c < Contexts; c++) begin
+        match_latches(c);
+        check(lane_latches[c].size() == 0 && model_latches[c].size() == 0,
+              $sformatf("short codes round %0d: ctx %0d has %0d lane and %0d model latches unmatched", r, c,
+                        lane_latches[c].size(), model_latches[c].size()));
+      end
+    end
+
+    // every move reaches its sample, and only the window rule may refuse one
+    for (int c = 0; c < Contexts; c++) begin
+      foreach (sent[c][k]) begin
+        if (int'(sent[c][k].cmd.tag) < int'(first_tag)) continue;
+        moves++;
+        applied += int'(sent[c][k].status.status == CmdApplied);
+        check(sent[c][k].status.status == CmdApplied || sent[c][k].status.status == CmdAdjustRange,
+              $sformatf("short codes: ctx %0d move %0d ended %s", c, sent[c][k].cmd.tag,
+                        sent[c][k].status.status.name()));
+      end
+    end
+    check(dumps_checked - dumps_before > 500, $sformatf("short codes: %0d dumps checked",
+                                                         dumps_checked - dumps_before));
+    $display("short codes: %0d dumps bit-exact, %0d of %0d chip moves applied, %0d window refusals",
+             dumps_checked - dumps_before, applied, moves, window_rejects - rejects_before);
+  endtask
+
+  // ==========================================================================
   // TWENTY MILLISECONDS AT FULL SCALE
   // ==========================================================================
 
@@ -837,5 +996,6 @@
     start_race();
     stop_before_latch();
     start_below_window();
+    short_codes();
     full_scale();
   endtask
