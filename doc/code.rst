@@ -76,11 +76,11 @@ Generator state
      - 16
      - secondary index of the next chip's period, below ``secondary_length`` (0 when that is zero)
 
-Lengths run from 1 to 65,535 chips (CodeChipWidth = 16). A state outside these ranges gives undefined chips. The
-start state of a channel is the state before the first chip of its chip window, which lies six chips before the
-start chip and can lie in an earlier period. The lane chapter (Correlator lanes, section Start, stop and flags)
-gives the chip index, secondary index and counts of that state. The software computes it, for example by stepping
-the definition above from the period start.
+Lengths run from 1 to 65,535 chips (CodeChipWidth = 16). A state outside these ranges gives undefined chips. The start
+state of a channel is the state before the first chip of its chip window, which lies six chips before the start chip
+and can lie in an earlier period, two periods back on a code shorter than 6 chips. The lane chapter (Correlator lanes,
+section Start, stop and flags) gives the chip index, secondary index and counts of that state. The software computes
+it, for example by stepping the definition above from the period start.
 
 GPS L1 C/A
 ----------

@@ -517,6 +517,9 @@ Commits and generations).
   datapath (a master whose bursts go unanswered). Which boundary up to that sample depends on core timing.
 * A stop disables the channel.
 
+The code of a started channel must have at least 3 chips (lane chapter, section Start, stop and flags). The channel
+registers do not check it, and a shorter code gives undefined dumps.
+
 ``CH_MODE`` bits 1:0 take the reserved code 3 like the mode field of a command. It is read back and recorded as 3
 and runs as vector mode.
 

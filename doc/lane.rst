@@ -119,9 +119,11 @@ and the late taps negative ones, which is what the loop engine's early-minus-lat
 
 * ``p = F[47:42] + o[t]``, a signed value from -256 to 319.
 * ``d = p >>> 6`` is the chip offset from ``K`` (-4 to +4), and ``slot = p[5:2]`` is the subcarrier slot.
-* The code chip ``b`` is the chip at position ``K + d`` of the code sequence. A position below 0 belongs to the
-  previous primary period (chip ``L + K + d``, secondary index ``X - 1`` with wrap) and a position at or above ``L`` to
-  the next (chip ``K + d - L``, secondary index ``X + 1`` with wrap). The chip is the primary chip xor the secondary
+* The code chip ``b`` is the chip at position ``K + d`` of the code sequence. A position below 0 lies in an earlier
+  primary period and a position at or above ``L`` in a later one. ``L`` is added to the position, or taken from it,
+  until it lies in 0 to ``L - 1``, and the secondary index moves back or forward by one step for each period, wrapping
+  at ``SL``. On a 3-chip code a tap four chips away can lie two periods back or forward (chip ``K + d + 2L`` with
+  secondary index ``X - 2``, or chip ``K + d - 2L`` with ``X + 2``). The chip is the primary chip xor the secondary
   chip of its period, as the code chapter defines.
 * The replica is ``r = +1`` when ``b xor subcarrier[slot]`` is 0 and ``r = -1`` otherwise. A zero subcarrier pattern
   gives a plain code, and the pattern 0x00FF gives BOC(1,1).
@@ -193,7 +195,8 @@ value it gives another chip (chip 0 of a 7- or 31-chip code for ``K = 2``).
 
 The configuration must keep ``E - D`` negative after every dump check, which a first dump epoch from 1 to 2^31 - 1,
 ``N`` from 1 to 255 and ``L`` of at least 3 chips guarantee. The lane relies on it to close at most one integration
-in a pair of samples.
+in a pair of samples. On a 2-chip code a +2 chip move and the chip advance after it can close two integrations in one
+pair, and on a 1-chip code the move alone crosses two period ends, so codes shorter than 3 chips are not supported.
 
 The dump flags are valid when none of gap, overflow and overrun is set in ``G``. The band generation of the dump is
 that of the block holding sample n-1.
