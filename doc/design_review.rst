@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A17. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A18. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -351,5 +351,18 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        index, secondary index and counts of the start state, and the code chapter refers to it.
      - ``lane`` (six contexts started on chips 0 to 5: 7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with
        and without a 10-chip secondary code, and a 5-chip memory code whose window begins two periods back, 1,504
-       dumps bit-exact, failing at the first dump with the old formula) and ``top_gate_wrap``. No test runs a code of
-       3 or 4 chips with a tap two periods back, a listed known issue.
+       dumps bit-exact, failing at the first dump with the old formula) and ``top_gate_wrap``.
+   * - A18
+     - medium
+     - A 3-chip memory code started on chip 0 with the very early and very late taps four chips from the prompt. At
+       chip 2 the very early tap reads position 6, two periods ahead, and at chip 0 the very late tap reads position
+       -4, two periods back. The lane chapter moved a position outside the period by one period only, and the C
+       model did the same and read past its 3-chip table. The first dump of that context gave (-248, 18) on the very
+       early tap in the lane and (-100, 214) in the model.
+     - None in the RTL, whose chip window holds the chips in sequence and so already gave the chip of any period.
+       The lane chapter adds or takes ``L`` until the position lies in the period and moves the secondary index one
+       step per period. The C model's tap replica and the ``lane_unit`` reference do the same. The chapter also
+       gives the reason for the minimum of 3 chips, and the interface chapter states that minimum for software.
+     - ``dv_model_selftest`` (five 3- to 5-chip cases against the chip sequence counted from the start period, the
+       three 3-chip cases failing on the old model) and ``lane`` (3-, 4- and 5-chip codes on twelve contexts, 1,085
+       dumps bit-exact, failing at the first short-code dump with the old model).
