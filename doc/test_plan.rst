@@ -420,7 +420,7 @@ Unit tests
    * - ``code_galois``
      - RTL chip sequences against sequences built by galois from the primitive polynomials, C/A PRNs 1 to 32 against the public octal table, L5 and 14-stage pairs.
    * - ``lane``
-     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic, starts below WindowBehind on six contexts (7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with and without a secondary code, and a 5-chip memory code with a secondary code whose window begins two periods back, with taps four chips either side of the prompt, 1,504 dumps bit-exact), codes of 3, 4 and 5 chips on twelve contexts in two rounds (LFSR and memory codes started on chips 0, 1 and 2, with and without a secondary code and BOC(1,1), in all three modes, with moves of plus and minus two chips mid-block and minus two just after a code epoch, and three codes dumping 13 to 43 times in one block, 1,085 dumps bit-exact and all 84 chip moves applied as in the model, with an epoch latched in every block), and 20 ms of full-scale input on four contexts whose dumps must reach exactly 80 x 960,096 on every tap without a wrap.
+     - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic, starts below WindowBehind on six contexts (7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with and without a secondary code, and a 5-chip memory code with a secondary code whose window begins two periods back, with taps four chips either side of the prompt, 1,504 dumps bit-exact), codes of 3, 4 and 5 chips on twelve contexts in two rounds (LFSR and memory codes started on chips 0, 1 and 2, with and without a secondary code and BOC(1,1), in all three modes, with moves of plus and minus two chips mid-block and minus two just after a code epoch, and three codes dumping 13 to 43 times in one block, 1,085 dumps bit-exact and all 84 chip moves applied as in the model, with an epoch latched in every block, ``make test T=lane``), and 20 ms of full-scale input on four contexts whose dumps must reach exactly 80 x 960,096 on every tap without a wrap.
    * - ``lane_unit``
      - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9).
    * - ``sched_unit``
@@ -470,7 +470,7 @@ Unit tests
    * - ``dv_rf_driver``, ``dv_axi_mem``, ``dv_axil_host``
      - Self-tests of the RF driver, the AXI4 memory slave and the AXI4-Lite host.
    * - ``dv_model_selftest``
-     - The C model against independent calculations: carrier table, CW tone, C/A correlation peak, NCO continuity, dump timing, 20 ms full scale, codes, taps of 3- to 5-chip codes against the chip sequence counted from the start period, front end, loop, generator C/N0, and the generated carrier phase under Doppler, rate and jerk against the closed form (each 1 ms within six sigma of it, and a cubic fit giving back the rate and jerk within five standard errors).
+     - The C model against independent calculations: carrier table, CW tone, C/A correlation peak, NCO continuity, dump timing, 20 ms full scale, codes, taps of 3- to 5-chip codes against the chip sequence counted from the start period (five cases, ``make test T=dv_model_selftest``), front end, loop, generator C/N0, and the generated carrier phase under Doppler, rate and jerk against the closed form (each 1 ms within six sigma of it, and a cubic fit giving back the rate and jerk within five standard errors).
    * - ``common_slice``, ``common_slice_code``
      - Register slices of both kinds with random valid and ready, resets in mid-traffic, the fastest grant and the
        spacing between grants, and 480 code fills through the grant slice against the code reference.
