@@ -244,6 +244,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `make top-acq` and `make top-lock-long` were run on the RTL before the acquisition bin table moved into a RAM, from one long build that `make top-acq` made, the lock runs started with the target's exact arguments on that build rather than through the target, which builds the bench again.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of ten unit benches. Every other bench, the top level and the acquisition unit included, runs the behavioral arrays, which have no stage.
 - `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` fail on a stage assertion (`StageFollowsData` in the epoch gatherer's entry RAM, `StageFollowsEnables` in the command status FIFO and in a ring staging RAM). These benches change inputs at the falling edge, after the stage has loaded, so on the macros the epoch entry stores `locked_i` from before the change. Driving `locked_i` in the epoch bench, and the status pop in the command queue bench, just after the rising edge made both pass on the macros. The ring case was not traced. At the top level these inputs come from registers. The synthesis chapter asks for wrapper inputs from a register or a short multiplexer, but `locked_i` and the status pop reach a wrapper from the unit's ports within the cycle, and no chapter gives such a port a half-cycle limit. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
+- The `lane_unit` reference moves a tap or start position across any number of code periods, but its bench runs only codes of 127 chips and more, so that path was read and not run. Codes of 3 to 5 chips run in `lane` and `dv_model_selftest` only.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room, but that scenario was not run against the earlier hold rule, so it is not shown to fail on it (`lane_unit` is), and it does not hold the record path with AXI backpressure, which the DMA chapter gives as the only way the gatherer's output waits.
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
