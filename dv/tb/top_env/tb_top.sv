@@ -33,6 +33,7 @@ module tb_top;
     ScenarioRegsMap,
     ScenarioCodes,
     ScenarioHold,
+    ScenarioHoldAxi,
     ScenarioGate
   } scenario_e;
 
@@ -64,9 +65,10 @@ module tb_top;
       "regs_map": scenario = ScenarioRegsMap;
       "codes": scenario = ScenarioCodes;
       "hold": scenario = ScenarioHold;
+      "hold_axi": scenario = ScenarioHoldAxi;
       "gate": scenario = ScenarioGate;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold or gate)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi or gate)",
              name);
     endcase
   end

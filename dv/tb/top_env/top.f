@@ -39,6 +39,7 @@ dv/tb/regs_map/regs_chan_check.sv
 dv/tb/regs_map/regs_block_check.sv
 dv/tb/top_r1/nen_top_lane_probe.sv
 dv/tb/top_hold/nen_top_hold_probe.sv
+dv/tb/top_hold/nen_top_hold_record_probe.sv
 dv/tb/top_env/tb_top.sv
 -f dv/cover/cover.f
 dv/cover/nen_top_coverage.vlt

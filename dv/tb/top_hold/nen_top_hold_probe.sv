@@ -4,6 +4,7 @@ package nen_top_hold_pkg;
     HoldCommit,  // commit taken by the lane
     HoldOffer,   // first cycle of an epoch at the lane's port
     HoldTaken,   // epoch taken by the lane
+    HoldFree,    // commit register free again
     HoldStart    // CtxStart
   } hold_kind_e;
 
@@ -19,6 +20,7 @@ package nen_top_hold_pkg;
 
   hold_event_t events[$];
   bit enabled;
+  longint record_waits;  // cycles the gatherer's record output waited
 
 endpackage
 
@@ -45,6 +47,7 @@ module nen_top_hold_probe
   import nen_top_hold_pkg::*;
 
   logic offer_waiting;
+  logic commit_ready_q;
 
   function automatic void note(hold_kind_e kind, int channel, int action, longint number,
                                longint index);
@@ -67,10 +70,12 @@ module nen_top_hold_probe
         note(HoldOffer, 0, 0, longint'(epoch_i.number), longint'(epoch_i.index));
       if (epoch_valid_i && epoch_ready_o)
         note(HoldTaken, 0, 0, longint'(epoch_i.number), longint'(epoch_i.index));
+      if (commit_ready_o && !commit_ready_q) note(HoldFree, 0, 0, 0, 0);
       if (event_valid_o && event_o.kind == CtxStart)
         note(HoldStart, int'(LANE * CONTEXTS) + int'(event_o.ctx), 0, 0, longint'(event_o.block));
     end
     offer_waiting <= rst_ni && epoch_valid_i && !epoch_ready_o;
+    commit_ready_q <= rst_ni && commit_ready_o;
   end
 
 endmodule

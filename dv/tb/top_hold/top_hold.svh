@@ -15,6 +15,13 @@
       .event_o       (event_o)
   );
 
+  bind nen_epoch nen_top_hold_record_probe u_hold_record_probe (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rec_valid_o(rec_valid_o),
+      .rec_ready_i(rec_ready_i)
+  );
+
   if (1) begin : g_hold
     import nen_model_epoch_dpi::*;
     import nen_top_hold_pkg::*;
@@ -44,6 +51,13 @@
     localparam int HoldChannel = 38;
     localparam longint HoldStartBlock = 10;
     localparam int MarkChannel = 47;  // its commit is taken by the lane once the start is granted
+    localparam int GrantWaitLimit = 2000;
+
+    // With the record path stalled, channel 38 starts while the cut set cannot leave and channel
+    // 39 while the new epoch 0 waits at lane 3. The stalls end at these band-0 blocks.
+    localparam int StalledChannel = 39;
+    localparam longint FirstStallEnd = 11;
+    localparam longint SecondStallEnd = 30;
     localparam int unsigned MeasureLog2 = 13;  // 127 records, room for one set only
     localparam int unsigned SetRecords = 73;
     localparam longint WaitLimit = 20_000;
@@ -72,7 +86,7 @@
 
     for (genvar b = 0; b < Bands; b++) begin : g_arrival
       initial begin
-        wait (scenario == ScenarioHold);
+        wait (scenario inside {ScenarioHold, ScenarioHoldAxi});
         forever begin
           longint index;
           @(posedge sample_clk[b]);
@@ -127,6 +141,7 @@
     // HOST
     // ==========================================================================
     int track_index[int];
+    bit late_start[int];  // started on lane 3 after the cut
     record_t measured[$];  // measurement ring in the order the host read it
 
     task automatic epoch_commit(longint first, longint offset);
@@ -234,7 +249,7 @@
       for (int c = 0; c < Channels; c++) begin
         int b = c / BandChannels;
         if (cut) begin
-          if ((b == 1 && !track_index.exists(c)) || c == HoldChannel)
+          if ((b == 1 && !track_index.exists(c)) || late_start.exists(c))
             nen_model_epoch_entry(h, c, int'(EntryDisabled), 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
         end else if (track_index.exists(c)) begin
           add_present(h, c, number, index[b]);
@@ -307,17 +322,114 @@
     endfunction
 
     // ==========================================================================
-    // SEQUENCE
+    // RECORD PATH STALLS
     // ==========================================================================
-    task automatic run_hold();
+    longint axi_stalls;  // cycles with a write address or beat refused
+    longint stalls_before;
+    int unsigned stall_beats;
+    logic [31:0] stall_pointer[2];
+
+    always @(posedge clk) begin
+      if (rst_n && nen_top_hold_pkg::enabled &&
+          ((axi_req.aw_valid && !axi_rsp.aw_ready) || (axi_req.w_valid && !axi_rsp.w_ready)))
+        axi_stalls++;
+    end
+
+    // Responses of bursts already written still publish, so the pointers are read after them.
+    task automatic stall_records();
+      u_mem.aw_ready_permille = 0;
+      u_mem.w_ready_permille = 0;
+      repeat (20) @(posedge clk);
+      stall_beats = u_mem.beats_accepted;
+      stalls_before = axi_stalls;
+      for (int r = 0; r < 2; r++) rd(ring_reg(r, RegRingWrPtr), stall_pointer[r]);
+    endtask
+
+    // Nothing reaches host memory while the stall lasts. Once it ends, every record taken meanwhile
+    // is published and none was dropped.
+    task automatic release_records(string what);
       logic [31:0] data;
-      longint block;
+      logic [31:0] pointer[2];
+      longint stalls = axi_stalls - stalls_before;
+      check(u_mem.beats_accepted == stall_beats, $sformatf(
+            "%s: host memory took %0d beats through the stall", what, u_mem.beats_accepted - stall_beats));
+      for (int r = 0; r < 2; r++) begin
+        rd(ring_reg(r, RegRingWrPtr), data);
+        check(data == stall_pointer[r], $sformatf("%s: ring %0d published records through the stall", what, r));
+      end
+      u_mem.aw_ready_permille = 1000;
+      u_mem.w_ready_permille = 1000;
+      repeat (2000) @(posedge clk);
+      for (int r = 0; r < 2; r++) begin
+        rd(ring_reg(r, RegRingWrPtr), pointer[r]);
+        rd(ring_reg(r, RegRingDropped), data);
+        check(data == 0, $sformatf("%s: ring %0d dropped %0d records", what, r, data));
+      end
+      $display("%s: AXI refused writes for %0d cycles, %0d dump and %0d measurement records waited",
+               what, stalls, (pointer[0] - stall_pointer[0]) / 64, (pointer[1] - stall_pointer[1]) / 64);
+    endtask
+
+    // ==========================================================================
+    // START BEHIND THE OPEN EPOCH
+    // ==========================================================================
+    int marks;  // commits of the mark channel
+
+    // The lane frees its commit register when it grants the start, and must then take the mark
+    // commit on the same lane.
+    task automatic start_behind(int channel, bit epoch_at_port);
       int generation;
       int start_commit;
-      int mark_commit;
+      int free;
+      int offer;
+      int wait_cycles;
+      longint waited = 0;
+
+      start_latching(channel, short_cfg(1, ModeScalar, 1, HoldStartBlock));
+      late_start[channel] = 1'b1;
+      wait_event(HoldCommit, HoldLane, channel, -1, "lane 3 taking the start commit");
+      start_commit = find_event(HoldCommit, HoldLane, channel, -1);
+      check(events[start_commit].action == int'(CommitStart), $sformatf(
+            "lane 3 took commit action %0d for channel %0d", events[start_commit].action, channel));
+      while (find_event(HoldFree, HoldLane, -1, -1, start_commit + 1) < 0) begin
+        @(posedge clk);
+        check(++waited < GrantWaitLimit, $sformatf(
+              "start of channel %0d not granted within %0d cycles of lane %0d taking it", channel,
+              GrantWaitLimit, HoldLane));
+      end
+      free = find_event(HoldFree, HoldLane, -1, -1, start_commit + 1);
+      wait_cycles = int'(cycles_between(events[start_commit].time_ps, events[free].time_ps));
+
+      commit_channel(MarkChannel, CommitUpdate, generation);
+      check(generation == ++marks, $sformatf("channel %0d at generation %0d after commit %0d",
+                                             MarkChannel, generation, marks));
+      repeat (2000) @(posedge clk);
+      check(find_event(HoldCommit, HoldLane, MarkChannel, -1, free) >= 0,
+            "lane 3 never took the commit behind the start");
+      check(find_event(HoldStart, HoldLane, channel, HoldStartBlock) > start_commit,
+            $sformatf("no CtxStart for channel %0d", channel));
+
+      offer = find_event(HoldOffer, HoldLane, -1, new_index(0, 1));
+      if (epoch_at_port)
+        check(offer >= 0 && events[offer].time_ps < events[start_commit].time_ps &&
+                  find_event(HoldTaken, HoldLane, -1, new_index(0, 1)) < 0,
+              "the new epoch 0 was not waiting at lane 3 through the start");
+      else
+        check(offer < 0, "the new epoch 0 reached lane 3 while the cut set was held");
+      $display("start of channel %0d granted %0d cycles after lane %0d took it (limit %0d)", channel,
+               wait_cycles, HoldLane, StartHoldLimit);
+      check(wait_cycles <= StartHoldLimit, $sformatf("start waited %0d cycles, limit %0d", wait_cycles,
+                                                     StartHoldLimit));
+    endtask
+
+    // ==========================================================================
+    // SEQUENCE
+    // ==========================================================================
+    task automatic run_hold(bit stalled);
+      logic [31:0] data;
+      longint block;
       int offer;
       int taken;
-      int wait_cycles;
+      int unsigned dumps = 0;
       epoch_latch_t l;
 
       #1ps rst_n = 1'b0;
@@ -355,7 +467,21 @@
       wait_band_index(0, CutBlock * Block);
       published(0, block);
       check(block + 2 < OldFirst / Block, $sformatf("band 0 at block %0d before the cut", block));
+      if (stalled) stall_records();
       epoch_commit(NewFirst, NewOffset);
+
+      // START WITH THE CUT SET HELD
+      // The set cannot leave, so the gatherer keeps its buffer and holds the new epoch 0 back
+      // from every lane.
+      if (stalled) begin
+        repeat (3000) @(posedge clk);
+        check(nen_top_hold_pkg::record_waits > 0, "the gatherer's record output never waited");
+        start_behind(HoldChannel, 1'b0);
+        wait_band_index(0, FirstStallEnd * Block);
+        $display("gatherer's record output waited %0d cycles", nen_top_hold_pkg::record_waits);
+        release_records("first stall");
+      end
+
       wait_event(HoldOffer, HoldLane, -1, new_index(0, 1), "the new epoch 0 at lane 3");
       repeat (3000) @(posedge clk);
       rd(ring_reg(1, RegRingWrPtr), data);
@@ -364,35 +490,26 @@
       check(find_event(HoldTaken, HoldLane, -1, new_index(0, 1)) < 0,
             "lane 3 took the new epoch 0 while the cut one was open");
 
-      // START BEHIND THE OPEN EPOCH
-      // The mark commit on the same lane is taken once the lane has granted the start, so its
-      // handshake bounds the wait from above.
-      start_latching(HoldChannel, short_cfg(1, ModeScalar, 1, HoldStartBlock));
-      commit_channel(MarkChannel, CommitUpdate, generation);
-      check(generation == 1, $sformatf("channel %0d at generation %0d after its first commit", MarkChannel,
-                                       generation));
-      repeat (2000) @(posedge clk);
-      start_commit = find_event(HoldCommit, HoldLane, HoldChannel, -1);
-      check(start_commit >= 0 && events[start_commit].action == int'(CommitStart),
-            "lane 3 never took the start commit");
-      mark_commit = find_event(HoldCommit, HoldLane, MarkChannel, -1, start_commit + 1);
-      check(mark_commit >= 0, "lane 3 never took the commit behind the start");
-      wait_cycles = int'(cycles_between(events[start_commit].time_ps, events[mark_commit].time_ps)) - 2;
-      check(find_event(HoldStart, HoldLane, HoldChannel, HoldStartBlock) > start_commit,
-            "no CtxStart for the held channel");
-      offer = find_event(HoldOffer, HoldLane, -1, new_index(0, 1));
-      check(events[offer].time_ps < events[start_commit].time_ps &&
-                find_event(HoldTaken, HoldLane, -1, new_index(0, 1)) < 0,
-            "the new epoch 0 was not waiting at lane 3 through the start");
-      $display("start of channel %0d granted within %0d cycles of lane %0d taking it (limit %0d)",
-               HoldChannel, wait_cycles, HoldLane, StartHoldLimit);
-      check(wait_cycles <= StartHoldLimit, $sformatf("start waited %0d cycles, limit %0d", wait_cycles,
-                                                     StartHoldLimit));
+      // START WITH THE NEW EPOCH 0 AT THE PORT
+      if (stalled) begin
+        stall_records();
+        start_behind(StalledChannel, 1'b1);
+      end else begin
+        start_behind(HoldChannel, 1'b1);
+      end
 
       // BAND 1 RUNS
+      // The second stall goes on until lane 3 has taken the new epoch 0.
       wait_band_index(0, Band1Block * Block);
       band_up(1);
+      if (stalled) begin
+        wait_band_index(0, SecondStallEnd * Block);
+        check(find_event(HoldTaken, HoldLane, -1, new_index(0, 1)) >= 0,
+              "lane 3 had not taken the new epoch 0 by the end of the second stall");
+        release_records("second stall");
+      end
       wait_band_index(0, DropBlock * Block);
+      offer = find_event(HoldOffer, HoldLane, -1, new_index(0, 1));
       taken = find_event(HoldTaken, HoldLane, -1, new_index(0, 1));
       check(taken >= 0, "lane 3 never took the new epoch 0");
       $display("new epoch 0 waited %0d cycles at lane %0d behind the cut one",
@@ -416,24 +533,36 @@
       // RESULTS
       finish_all();
       for (int b = 0; b < Bands; b++) check_band_clean(b);
+      rd(ring_reg(0, RegRingDropped), data);
+      check(data == 0, $sformatf("dump ring dropped %0d records", data));
       foreach (chans[k]) begin
         check(chans[k].matched > 0, $sformatf("channel %0d: no dump compared", chans[k].channel));
         while (model_latch_pop(chans[k].model, l)) model_latches.push_back(l);
       end
-      check(chans[track_index[HoldChannel]].dump_index.size() > 0, "no dump of the held channel");
-      $display("channel %0d: first dump at %0d bit-exact, %0d dumps in all",
-               HoldChannel, chans[track_index[HoldChannel]].dump_index[0],
-               chans[track_index[HoldChannel]].matched);
+      foreach (late_start[c]) begin
+        check(chans[track_index[c]].dump_index.size() > 0, $sformatf("no dump of channel %0d", c));
+        $display("channel %0d: first dump at %0d bit-exact", c, chans[track_index[c]].dump_index[0]);
+      end
       check_set(0, 1'b1, 0);
       check_set(1, 1'b0, 1);
       check_set(2, 1'b0, 2);
-      foreach (chans[k])
-      $display("channel %0d: %0d dumps bit-exact", chans[k].channel, chans[k].matched);
+      foreach (chans[k]) begin
+        $display("channel %0d: %0d dumps bit-exact", chans[k].channel, chans[k].matched);
+        dumps += chans[k].matched;
+      end
+      $display("%0d dump records and %0d measurement records bit-exact, AXI refused writes for %0d cycles",
+               dumps, 3 * SetRecords, axi_stalls);
     endtask
 
     initial begin
       wait (scenario == ScenarioHold);
-      run_hold();
+      run_hold(1'b0);
+      finish_scenario();
+    end
+
+    initial begin
+      wait (scenario == ScenarioHoldAxi);
+      run_hold(1'b1);
       finish_scenario();
     end
   end
