@@ -584,14 +584,27 @@ Unit tests
        channels 36 and 37. A second epoch commit cuts that epoch, whose set leaves 54 free records in the 8 KB
        measurement ring, and the first epoch of the new schedule waits at lane 3's port behind the open one. A start
        of channel 38 on lane 3 must be granted within the 97 cycles of the lane chapter while that epoch still waits,
-       measured at the lane's ports from its handshake of the start to that of a commit of channel 47 behind it.
+       measured at lane 3 from its handshake of the start to the cycle its commit register is free again, and a
+       commit of channel 47 must then be taken by the lane.
        Band 1 then runs. The first set of the new schedule finds no room and must be dropped whole and counted, the
        host reads the ring, and the next two sets must be written. The cut set and both later sets are compared
        bit-exact against the C epoch and lane models (entry times within 400 cycles of the capture of their sample),
        every dump record of the six channels against the lane and loop models, the first dump of channel 38 among
-       them, and both bands must end with no sample dropped, no gap and no ring overrun. In its last run the start
-       was granted within 17 cycles while the epoch waited 61,731 cycles at the port, and the test passed with 1,036
-       checks and 29 dump records in about a minute of simulation (``make test T=top_hold``).
+       them, and both bands must end with no sample dropped, no gap and no ring overrun. In its last recorded run,
+       which measured the wait up to the commit of channel 47, the start was granted within 17 cycles while the epoch
+       waited 61,731 cycles at the port, and the test passed with 1,036 checks and 29 dump records in about a minute
+       of simulation (``make test T=top_hold``). No run with the commit register measure is recorded.
+   * - ``top_hold_axi``
+     - Scenario ``+scenario=hold_axi``, the order of ``top_hold`` with the record path held by AXI backpressure.
+       Host memory refuses every write address and beat from the second epoch commit to band-0 block 11, so the cut
+       set cannot leave, the gatherer keeps its buffer and the new epoch 0 reaches no lane. Channel 38 is started on
+       lane 3 in that stall and must be granted within 97 cycles with the new epoch 0 not at the port. Through the
+       stall no beat may reach host memory and no ring pointer may move, and afterwards every record taken
+       meanwhile must be published with none dropped. A second stall begins once the new epoch 0 waits at lane 3
+       behind the cut one, channel 39 is started on lane 3 within the same bound, band 1 leaves reset, and lane 3
+       must take the new epoch 0 before the stall ends at band-0 block 30. The checks of ``top_hold`` on the epoch
+       sets, dumps and bands then follow. No completed run is recorded, and the scenario has not been run against
+       the earlier hold rule.
    * - ``top_codes``
      - Scenario ``+scenario=codes`` of the shared top-level bench. Seven channels tracked closed-loop for 2.4 ms on
        signals from the IF generator whose codes are loaded by software: on band 0 (+100 ppm) an E1-C-like BOC(1,1)
@@ -686,6 +699,9 @@ delays than its old bench did.
      - ``dv/tb/top_fe/top_fe.svh``
    * - ``top_hold``
      - ``+scenario=hold``
+     - ``dv/tb/top_hold/top_hold.svh``
+   * - ``top_hold_axi``
+     - ``+scenario=hold_axi``
      - ``dv/tb/top_hold/top_hold.svh``
 
 Formal and mutants
