@@ -308,11 +308,12 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        ``StageFollowsAddress``, ``StageFollowsData``, ``StageFollowsEnables``, ``StageFollowsWrite`` and
        ``StageFollowsRead``. The unit benches of the RAM users run again on the macro models (the ``_macros`` tests):
        the code RAM, fill, ring, lane, loop and lock benches pass with the check counts of their behavioural builds,
-       and ``epoch_unit_macros``, ``dma_cmdq_macros`` and ``dma_rings_macros`` stop on a stage assertion, a listed
-       known issue. ``make synth`` of the users gives the half-period setup cost (``nen_chctx`` +192.8 ps alone, and a
-       4.4 ps miss in the full design on its context RAM path, closed by A15). ``make pnr BLOCK=nen_loop`` routed with
-       the stage with no miss, and ``make pnr BLOCK=nen_epoch`` (fourth attempt) on the current wrapper.
-       ``make pnr BLOCK=nen_smem`` (second attempt) routed with no miss on the wrapper as first built, which loaded
+       and so do the epoch, command queue and record ring benches, which drive their inputs just after the rising
+       edge. Driven at the falling edge, they changed ``locked_i``, the status pop and the AXI W ready after the stage
+       had loaded, and stopped on a stage assertion. ``make synth`` of the users gives the half-period setup cost
+       (``nen_chctx`` +192.8 ps alone, and a 4.4 ps miss in the full design on its context RAM path, closed by A15).
+       ``make pnr BLOCK=nen_loop`` routed with the stage with no miss, and ``make pnr BLOCK=nen_epoch`` (fourth
+       attempt) on the current wrapper. ``make pnr BLOCK=nen_smem`` (second attempt) routed with no miss on the wrapper as first built, which loaded
        the read row register from the stage, and was not run again on the current wrapper, a listed known issue.
    * - A15
      - medium

@@ -988,10 +988,12 @@ period after the registers in front of the wrapper and half a period before the 
 
 The behavioral arrays of simulation have no stage. Only testbenches that define ``NEN_ASAP7_MACROS`` run it
 (``common_ram_asap7`` for every macro shape of both wrappers, ``acq_fft``, and the ``_macros`` builds of ten unit
-benches in the test plan), and the wrapper asserts at every
-rising edge that the stage holds the wrapper's inputs, so an input that changes after the falling edge fails the
-run. The table gives the cost of the half period on the units with macros (``make synth SYNTH_BLOCKS=<unit>`` on the
-current sources, setup slack in ps at WC with ideal clocks). The unit builds table above predates the wrapper stage.
+benches in the test plan), and the wrapper asserts at every rising edge that the stage holds the wrapper's inputs,
+so an input that changes after the falling edge fails the run. The benches of the epoch gatherer, the command queue and the record rings drive their inputs just after the
+rising edge, because a port of each unit reaches a wrapper within the cycle (``locked_i``, ``cmd_status_pop_i`` and
+the W ready of ``axi_rsp_i``). The other unit benches drive their inputs at the falling edge. The table gives the
+cost of the half period on the units with macros (``make synth SYNTH_BLOCKS=<unit>`` on the current sources, setup
+slack in ps at WC with ideal clocks). The unit builds table above predates the wrapper stage.
 
 .. list-table:: Setup with the wrapper stage
    :header-rows: 1

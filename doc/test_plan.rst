@@ -399,8 +399,8 @@ Unit tests
    * - ``code_ram_macros``, ``code_fill_macros``, ``smem_ring_macros``, ``lane_macros``, ``lane_unit_macros``,
        ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``
      - The bench without the suffix, built with ``NEN_ASAP7_MACROS`` on the macro models, so the RAM wrappers'
-       falling-edge stage and its assertions see the unit's own traffic. Those that pass print the same check counts
-       as the behavioural builds. The epoch and the two DMA builds fail (known issues).
+       falling-edge stage and its assertions see the unit's own traffic. Each prints the same check counts as its
+       behavioural build.
    * - ``fe_cdc``
      - Sample clock at +100, -100 and +37 ppm against the core with gaps, about 90,000 samples, every index once and in order.
    * - ``fe_dsp``

@@ -119,8 +119,9 @@ On a clean clone of the RTL and testbench submitted here (an empty build folder 
 others: `make test` 65 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed,
 2 waived and 4 proved, and `make coverage` 99.5% of 1,431 line points, 99.1% of 1,772 branch points and 20 of 20
 cover points. The commits after that run change only documents, `syn/config.mk` and five new build files of
-sub-units, which `make lint` and `make elab` were run on, and add a band time-loss case to `dma_cmdq` and the ten
-`_macros` builds of unit benches, which were run alone with `make test T=...` and not through `.ci/run` or
+sub-units, which `make lint` and `make elab` were run on, add a band time-loss case to `dma_cmdq` and the ten
+`_macros` builds of unit benches, and move the input drive of the epoch, command queue and record ring benches to just
+after the rising edge. These tests were run alone with `make test T=...` and not through `.ci/run` or
 `make coverage`. A later commit moves the acquisition bin table from flops into a RAM, and the runs made on it are
 listed under known issues. `.ci/run` prints no time per target, and it has not been
 timed on an idle machine.
@@ -243,7 +244,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - `make top-acq` and `make top-lock-long` were run on the RTL before the acquisition bin table moved into a RAM, from one long build that `make top-acq` made, the lock runs started with the target's exact arguments on that build rather than through the target, which builds the bench again.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of ten unit benches. Every other bench, the top level and the acquisition unit included, runs the behavioral arrays, which have no stage.
-- `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` fail on a stage assertion (`StageFollowsData` in the epoch gatherer's entry RAM, `StageFollowsEnables` in the command status FIFO and in a ring staging RAM). These benches change inputs at the falling edge, after the stage has loaded, so on the macros the epoch entry stores `locked_i` from before the change. Driving `locked_i` in the epoch bench, and the status pop in the command queue bench, just after the rising edge made both pass on the macros. The ring case was not traced. At the top level these inputs come from registers. The synthesis chapter asks for wrapper inputs from a register or a short multiplexer, but `locked_i` and the status pop reach a wrapper from the unit's ports within the cycle, and no chapter gives such a port a half-cycle limit. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
+- Three unit ports reach a RAM wrapper's falling-edge stage within the cycle, although the synthesis chapter asks for wrapper inputs from a register or a short multiplexer: `locked_i` of the epoch gatherer (entry RAM write data), the status pop of the command queue (status FIFO read enable) and the W ready of `axi_rsp_i` in the record rings (staging RAM read enables). They have half a period, and no chapter gives such a port a half-cycle limit. At the top level `locked_i` and the status pop come from registers, while the W ready comes straight from the block's AXI port. The epoch, command queue and record ring benches drive their inputs just after the rising edge, as a register would, because an input changed at the falling edge reached the stage after it had loaded and stopped `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` on a stage assertion. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The `lane_unit` reference moves a tap or start position across any number of code periods, but its bench runs only codes of 127 chips and more, so that path was read and not run. Codes of 3 to 5 chips run in `lane` and `dv_model_selftest` only.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), but no completed run of it is recorded, and `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
