@@ -320,8 +320,8 @@ command presented or flushed with a second one of its channel behind it at step 
 therefore checks the order within a channel, while the CI depth of 13 checks the first command of each channel, the
 channel and adjustment rejections, lane outcomes and the FIFO. A second command of one channel reaches its lane at
 step 20 and a second flushed command at step 22, beyond both depths, where only the testbench checks them. Each BMC
-step costs more than the one before it (on the loaded machine of the measurements, step 12 took 51 s and step 19
-about 5 minutes of wall clock), so the depth stops at 20.
+step costs more than the one before it (in the full-depth run below, step 12 took 12 s and step 19 about 6.5
+minutes of wall clock on a loaded machine), so the depth stops at 20.
 
 A fault planted in a copy of the RTL (a dispatch that a flush aborted still raises the lane's valid) fails the CI task
 at step 11, and fails ``dma_cmdq`` on ``PresentHead`` before the testbench's own checks see it.
@@ -335,8 +335,8 @@ at step 11, and fails ``dma_cmdq`` on ``PresentHead`` before the testbench's own
      - Processor time, wall clock
    * - ``safety``
      - btormc, 20 cycles
-     - pass
-     - 12 min 44 s, 21 min 25 s
+     - pass on commit 868428b (task ``cmdq_safety`` of ``make formal``, peak 0.35 GB)
+     - 8 min 39 s, 18 min 8 s
    * - ``safety_ci``
      - btormc, 13 cycles
      - pass

@@ -747,7 +747,7 @@ and once as concurrent SVA, which the unit's testbench runs at full size.
      - presentation and flush at the head of each channel's list, at most one outcome per push, refusal exactly
        when full, lane outcomes passed unchanged, status FIFO order, at most two slots per channel
      - 20, 13
-     - 12 min 44 s, 32 s
+     - 8 min 39 s, 32 s
    * -
      - ``cover``
      - a lane outcome in the FIFO (step 12), a late-index rejection (14), a refused push (17), a command presented
