@@ -54,19 +54,19 @@ is compared, a pass shows that its mutated reset value reaches none of them.
        shared, k-induction to depth 3
      - ``make mutant-miter ID=m007 TOP=nen_dma_rings LIST=rtl/nen_dma.f
        DEPTH=3 HIDE="cand_len_q*" BOXES="nen_ram_1r1w*"``
-     - 28 s
+     - 2 min 57 s
    * - m020
      - miter of ``nen_corr``, nothing hidden, tracker and taps shared,
        k-induction to depth 2
      - ``make mutant-miter ID=m020 TOP=nen_corr LIST=rtl/nen_lane.f DEPTH=2
        BOXES="nen_corr_track* nen_corr_taps*"``
-     - 10 s
+     - 13 s
    * - m032
      - eqy on ``nen_acq_fft_rom``, 47 partitions, each proved by the sat
        strategy
      - ``make mutant-proof ID=m032 TOP=nen_acq_fft_rom
        LIST=rtl/nen_acq_fft.f``
-     - 69 s
+     - 26 min 21 s
    * - m033
      - miter of ``nen_acq_search`` (the replica with its only reader),
        ``u_replica.chips_q`` hidden, ``dv/mutants/m033_view.sv`` compared,
@@ -76,7 +76,7 @@ is compared, a pass shows that its mutated reset value reaches none of them.
        DEPTH=4 HIDE="u_replica.chips_q" VIEW=dv/mutants/m033_view.sv
        BOXES="nen_ram_* nen_acq_wipe* nen_acq_spec* nen_acq_coh*
        nen_acq_ncoh* nen_acq_peak* nen_acq_fft*u_inverse"``
-     - 5 min 40 s
+     - 8 min 11 s
    * - m033
      - miter of ``nen_acq_replica`` alone at its valid-qualified outputs,
        ``chips_q`` and ``out_value_o`` hidden, ``dv/mutants/m033_view.sv``
@@ -85,11 +85,13 @@ is compared, a pass shows that its mutated reset value reaches none of them.
        DEPTH=4 HIDE="chips_q out_value_o" VIEW=dv/mutants/m033_view.sv``
      - 16 s
 
-Every proof in the table passed on the sources of commit 868428b, run with
-the command shown. The times are wall clock of that run on the shared 8-core
-machine while a layout and other jobs loaded it, with eqy at ``-j 2``
-(``EQUIV_JOBS=2``). The m033 proof on ``nen_acq_search`` peaked at 1.8 GB and
-every other one below 0.4 GB.
+Every proof in the table passed on the sources of commit 6fbec78, with the
+bin table in its RAM wrapper, run with the command shown. The times are wall
+clock of that run with eqy at ``-j 2`` (``EQUIV_JOBS=2``). The shared 8-core
+machine was out of memory for much of it, with layouts and several top-level
+builds running, so the times are far above those of an idle machine (m007
+took 28 s and m032 69 s on the sources before). The m033 proof on
+``nen_acq_search`` peaked at 1.8 GB and every other one below 0.4 GB.
 
 Notes on each proof:
 
