@@ -133,8 +133,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Figure | Measured | Target | Target that measures it |
 | --- | --- | --- | --- |
 | acquisition search, one C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums, end of capture to result record | 848,410 cycles | at most 2,000,000 | `make test T=acq_unit` |
-| the same job at the top level, all 41 bins and ten sums, pushed through the registers, records bit-exact | 848,371 search cycles in the result record (37.5 min with the build, peak 3.1 GB) | at most 2,000,000 | `make top-acq` |
-| acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%), last run before the second-peak rule of the best bin and the replica period check | at least 98% of 500 | `make acq-trials` |
+| the same job at the top level, all 41 bins and ten sums, pushed through the registers, records bit-exact | 848,371 search cycles in the result record (37.5 min with the build, peak 3.1 GB), last run before the bin table moved into its RAM wrapper, not run on the current sources | at most 2,000,000 | `make top-acq` |
+| acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%), last run before the second-peak rule of the best bin and the replica period check, not run on the current sources | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
 | bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records and 405 dump records bit-exact (66 min, 20 MB) | | `make top-lock-long` |
@@ -146,9 +146,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted within 17 cycles while the cut epoch's successor waited 61,731 cycles at the port, last run before the wait was measured at the commit register | at most 97 (lane chapter) | `make test T=top_hold` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
-| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check | no sample dropped over 50 ms | `make top-50ms` |
+| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check, not run on the current sources | no sample dropped over 50 ms | `make top-50ms` |
 | the same over 2 ms, band 0 at +100 ppm and band 1 at -100 ppm | 112 dump records bit-exact, 0 samples dropped, 0 records dropped | no sample dropped | `make test T=top_50ms` |
-| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), last run before the lane's start hold behind epochs and the registered late check | within 10 us (3,840 cycles) | `make top-r1` |
+| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), last run before the lane's start hold behind epochs and the registered late check, not run on the current sources | within 10 us (3,840 cycles) | `make top-r1` |
 | the same over 2 ms (216 updates, each at its dump sample) | 710 cycles (1.8 us) | within 10 us (3,840 cycles) | `make test T=top_r1` |
 | carrier jitter, 45 dB-Hz, 10 ms, 15 Hz PLL, 8 channels of 2,000 dumps pooled | 0.02152 rad, -0.11 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
@@ -232,7 +232,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it), and interrupt line 0 is checked high after a PPS edge in `top_time` but not low after its clear (lines 1 to 5 are checked both ways).
 - Some outcomes of the interface chapter are read from the RTL and checked by no test, because no test was written for them: an update of a front-end statistic in the cycle of a `FE_SNAPSHOT` write, a write of 3 to `FE_COMMIT` (`fe_reset` drives the commit and the clear into the front end together, but with the discontinuity already clear), an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), an update commit of a channel that a band reset or an overrun stopped, the `NEN_CFG_SMALL` limits other than those of acquisition, and the longest wait of a command push (its response 433 cycles after it is accepted, with both bands reset during it), where `dma_cmdq` checks each push of its scenarios against 500 cycles.
-- `make top-50ms` and `make top-r1` were last run before the lane's start hold behind epochs and the registered late check of the context control, and `make acq-trials` before the second-peak rule of the best bin and the replica period check. No run of them on the current sources is recorded. Their slices in `make test` (`top_50ms`, `top_r1`, `acq_trials`) pass on the current sources.
+- The four long runs of the measured results have not been run on the current sources. `make top-50ms` and `make top-r1` were last run before the lane's start hold behind epochs and the registered late check of the context control, `make acq-trials` before the second-peak rule of the best bin and the replica period check, and `make top-acq` before the bin table of the peak search moved into its RAM wrapper. Their slices in `make test` (`top_50ms`, `top_r1`, `acq_trials`, `top_acq`) passed before the bin table change, and no later run of them is recorded.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
@@ -242,7 +242,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) is past the 40,000 cells of one layout. The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
-- `make top-acq` and `make top-lock-long` were run on the RTL before the acquisition bin table moved into a RAM, from one long build that `make top-acq` made, the lock runs started with the target's exact arguments on that build rather than through the target, which builds the bench again.
+- `make top-acq` and `make top-lock-long` were run from one long build that `make top-acq` made before the bin table moved into its RAM wrapper, the lock runs started with the target's exact arguments on that build rather than through the target. Each top-level long target builds the bench again, because Verilator takes the test's own `tb.f` on its command line as a change, although the build folder is shared.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of ten unit benches. Every other bench, the top level and the acquisition unit included, runs the behavioral arrays, which have no stage.
 - Three unit ports reach a RAM wrapper's falling-edge stage within the cycle, although the synthesis chapter asks for wrapper inputs from a register or a short multiplexer: `locked_i` of the epoch gatherer (entry RAM write data), the status pop of the command queue (status FIFO read enable) and the W ready of `axi_rsp_i` in the record rings (staging RAM read enables). They have half a period, and no chapter gives such a port a half-cycle limit. At the top level `locked_i` and the status pop come from registers, while the W ready comes straight from the block's AXI port. The epoch, command queue and record ring benches drive their inputs just after the rising edge, as a register would, because an input changed at the falling edge reached the stage after it had loaded and stopped `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` on a stage assertion. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The `lane_unit` reference moves a tap or start position across any number of code periods, but its bench runs only codes of 127 chips and more, so that path was read and not run. Codes of 3 to 5 chips run in `lane` and `dv_model_selftest` only.
