@@ -784,6 +784,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 56.2 and 21.1
      - 0, 0
      - 30 min, 11.4 GB
+   * - ``nen_acq_replica``
+     - 7,604
+     - 9,116
+     - 3,293 um2, 43%
+     - 1,022.3 and 1,591.1
+     - 59.5 and 25.9
+     - 0, 0
+     - 46 min, peak not recorded
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -793,6 +801,10 @@ simulation builds and synthesis, without the minutes a run was held stopped to k
 at once. The peak is that of detailed routing, about 0.4 GB per thousand cells for a block of standard cells. It
 follows the die rather than the cells, so a block whose macros set its die needs more. ``nen_acq_coh`` took 11.4 GB
 for 11,003 cells on a die of 39,209 um2.
+
+``nen_acq_replica`` was routed at ``NUM_CORES=2`` before detailed routing and 6 in it, on the sources just before
+the peak search's bin table moved into a RAM, which does not touch the replica. Its peak memory and worst paths were
+not recorded.
 
 The rows from ``nen_lock_post`` down were run on the sources in which the context control registers its late check
 ahead of the context RAM arbiter, with the build files of the lock sub-units and the FFT stage, and none of their

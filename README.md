@@ -8,6 +8,11 @@ searches code phase and Doppler, and every record reaches host memory through a 
 provides PPS with its quantization error, event timestamps and measurement epochs. The host sees a 32-bit AXI4-Lite
 slave.
 
+This is release 1.0. For it `.ci/run` passed on a clean clone of these sources (lint, 76 tests with the one listed
+failure, elaboration, the CI proofs, the mutants and coverage, Building and testing), and two more acquisition blocks
+were laid out. The long runs, the full-design synthesis and the gate-level run were not repeated on these sources, so
+their figures name the sources they ran on, and every miss and open item is under Known issues.
+
 ```
  band b sample clock          |  core clock 384 MHz
  RF I/Q/valid --> index tag --|--> nen_fe (DC, blanking, 2 notches, AGC, requantizer)
@@ -22,6 +27,46 @@ slave.
  event_i --> sync ----------->|    nen_time (time base, PPS, events, epoch schedule)    v
                               |    nen_regs, nen_regs_chan (AXI4-Lite, interrupts)   nen_dma --> AXI4 master
 ```
+
+## Features
+
+- Two bands, each with its own sample clock, crossing into the core through index-tagged FIFOs. Every record carries
+  the 64-bit sample index of its band, and a gap or overflow is flagged and invalidates the dumps it touches.
+- Front end per band: DC removal, pulse blanking, two adaptive complex LMS notches, AGC histograms with snapshot, and a
+  requantizer.
+- Sample ring of 16 blocks of 512 samples per band, three lane ports and a snapshot port for acquisition.
+- 72 channels on six lanes (three per band, twelve contexts each at two samples per cycle), each with a 32-bit carrier
+  NCO, a 48-bit code NCO and early-early, early, prompt, late, late-late and noise correlators.
+- Gold-code LFSR pairs of up to 14 stages with programmable taps, states and length, a shared memory-code RAM,
+  secondary codes and a binary subcarrier. GPS L1 C/A (PRN 1) is a channel's reset code configuration, and every
+  other code is loaded by software.
+- NCO commands from the host queue applied at the sample they name, or rejected as late with a status.
+- Dumps on code epochs, integration and bit boundaries, and measurement epochs that latch every channel on one sample.
+- Loop engine with CORDIC Costas, FLL cross-dot and normalized early-minus-late discriminators, second- and
+  third-order filters, scalar, vector and hybrid mode per channel.
+- Lock unit with phase lock indicator, C/N0 from the noise correlator, slip and loss-of-lock flags, 20 ms bit sync and
+  data-bit records.
+- FFT acquisition of 1,024 to 8,192 points with a job queue, mixing and fractional resampler, conjugate code spectra,
+  coherent and non-coherent sums, peak and second peak.
+- Time base with PPS steering and its exact residual, four event inputs with timestamps, and the epoch schedule.
+- Four record rings (dumps, epochs, acquisition results, data bits) in host memory through the AXI4 master, AXI4-Lite
+  registers with shadow and commit, and six level interrupts.
+- One configuration struct (`nen_cfg_t`) with the full configuration `NEN_CFG_DEFAULT` and the reduced
+  `NEN_CFG_SMALL`.
+
+## Results against the targets
+
+The full table with every figure is under Measured results, each with the make target that measured it.
+
+| Target | Measured | Make target |
+| --- | --- | --- |
+| no sample dropped over 50 ms, all 72 channels with six correlators, sample clocks 100 ppm off | 0 dropped and 2,700 dump records bit-exact in each 50 ms run (band clocks at +100 and -100 ppm, and both at +100 ppm), on the sources before the lane's start hold behind epochs and the registered late check; 0 dropped and 112 records bit-exact over the 2 ms slice on the current sources | `make top-50ms`, `make test T=top_50ms` |
+| one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums, searched in at most 2.0 million cycles | 848,410 cycles on the unit; 848,371 at the top on the sources before the bin table RAM | `make test T=acq_unit`, `make top-acq` |
+| decisions agree with a NumPy float search in at least 98% of 500 trials | 496 of 500 (99.2%), on the sources before the second-peak rule and the replica period check | `make acq-trials` |
+| code and carrier jitter within 1 dB of theory, 45 dB-Hz, 15 Hz PLL, 1 Hz DLL | carrier -0.11 dB, code -0.26 dB, 8 channels of 2,000 dumps pooled | `make test T=loop_jitter` |
+| every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms on the sources before the start hold; 710 cycles (1.8 us) over 2 ms on the current sources | `make top-r1`, `make test T=top_r1` |
+| no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
+| 384 MHz at the slow corner | `nen_top` synthesized whole with +107.0 ps setup at WC (before the bin table RAM); 19 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; 7 sub-units not run and 2 pieces without a build file of their own (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
 
 ## Status
 
@@ -115,16 +160,11 @@ because instrumenting every file more than doubled its C++ compile (2,409 agains
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
 On a clean clone of the RTL and testbench submitted here (an empty build folder and an empty HOME) `.ci/run` passed in
-44 minutes (2,629 s) pinned to four processors (`taskset -c 4-7`) while a layout and the long top-level runs used the
-others: `make test` 65 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed,
-2 waived and 4 proved, and `make coverage` 99.5% of 1,431 line points, 99.1% of 1,772 branch points and 20 of 20
-cover points. The commits after that run change only documents, `syn/config.mk` and five new build files of
-sub-units, which `make lint` and `make elab` were run on, add a band time-loss case to `dma_cmdq` and the ten
-`_macros` builds of unit benches, and move the input drive of the epoch, command queue and record ring benches to just
-after the rising edge. These tests were run alone with `make test T=...` and not through `.ci/run` or
-`make coverage`. A later commit moves the acquisition bin table from flops into a RAM, and the runs made on it are
-listed under known issues. `.ci/run` prints no time per target, and it has not been
-timed on an idle machine.
+54 minutes (3,259 s) pinned to six processors (`taskset -c 0-5`) while two layouts used the other two: `make test`
+76 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed, 2 waived and 4
+proved, and `make coverage` 99.5% of 1,435 line points, 99.1% of 1,770 branch points and every cover point hit, from
+65 of 66 tests. The commits after that run change only documents. `.ci/run` prints no time per target, and it has not
+been timed on two processors or on an idle machine.
 
 ## Measured results
 
@@ -209,12 +249,12 @@ and the two misses are listed under known issues.
 | `nen_acq_ncoh` | `make pnr BLOCK=nen_acq_ncoh` | +412.2 / +602.7 | +30.9 / +25.0 | 0, 0 | 5,889 cells and 4 macros, 9,499 after the flow. |
 | `nen_acq_coh` | `make pnr BLOCK=nen_acq_coh` | +251.3 / +519.1 | +56.2 / +21.1 | 0, 0 | 7,208 cells and 20 macros, 11,003 after the flow. |
 | `nen_acq_wipe` | not routed | | | | 7,301 cells and 4 macros. Not run (machine time). |
-| `nen_acq_replica` | not routed | | | | 7,604 cells. Not run (machine time). |
+| `nen_acq_replica` | `make pnr BLOCK=nen_acq_replica` | +1,022.3 / +1,591.1 | +59.5 / +25.9 | 0, 0 | 7,604 cells, 9,116 after the flow, die 3,293 um2 at 43%. |
 | `nen_acq_record` | not routed | | | | 8,173 cells. Not run (machine time). |
 | `nen_acq_capture` | not routed | | | | 9,581 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_regs` | not routed | | | | 10,687 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
-| `nen_acq_peak` | not routed | | | | 5,462 cells and 2 macros. Not run (machine time). |
+| `nen_acq_peak` | `make pnr BLOCK=nen_acq_peak` | +738.7 / +753.8 | +55.7 / +30.4 | 0, 0 | 5,462 cells and 2 macros, 6,548 after the flow, die 3,709 um2 at 43%. Worst setup from `read_bin_i` into the bin table's falling-edge address stage, in half a period. |
 | `nen_top` | not routed | | | | 1,491,063 cells, too large for one layout. `make synth` gives +107.0 ps setup at WC. |
 
 ## Known issues
@@ -236,7 +276,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), `nen_acq_peak` (5,462 cells and 2 macros since its bin table moved into a RAM) and six other acquisition sub-units. The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), five acquisition sub-units (`nen_acq_wipe`, `nen_acq_record`, `nen_acq_capture`, `nen_acq_regs`, `nen_acq_spec`). The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and neither gate-level run starts an acquisition job. `make gate` on the committed recipe passed `gate-reset`, and `make gate-track` then passed end to end on the gate scenario (32 dump records bit-exact, 40 min with the build, peak 4.9 GB); the 2 ms 50ms slice on gates was run from a build that an out-of-memory kill had interrupted and that its own make finished.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) is past the 40,000 cells of one layout. The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
@@ -252,4 +292,4 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
 - The coverage figures come from the last `.ci/run`. `make coverage` has not been run since the ten `_macros` builds, the band time-loss case of `dma_cmdq` and the acquisition bin table RAM were added, so the lines of the new table logic in `nen_acq_peak` and `nen_acq_record` are not yet measured.
 - The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
-- The acquisition bin table moved from flops into a 64-word RAM behind `nen_ram_1r1w` after the last `.ci/run`. On that RTL `make lint` passed on `nen_acq`, `nen_acq_peak` and `nen_acq_record` with the format check of every RTL file, `make elab` on `nen_acq_peak` and `nen_acq_record`, and `acq_unit` (848,410 search cycles, unchanged), `acq_small`, `acq_cfg` and `acq_search` (44 records of 21 jobs, 848,371 search cycles in the target case) passed. `make synth SYNTH_BLOCKS=nen_acq_peak` gives 5,462 cells with two `fakeregfile_64x64` and +746.0 ps setup at WC. No bench runs the table on the macro models, where it is two `fakeregfile_64x64` behind the wrapper's falling-edge stage.
+- The acquisition bin table sits in a 64-word RAM behind `nen_ram_1r1w`, two `fakeregfile_64x64` on the macros. `.ci/run` passed on it, and `nen_acq_peak` is routed with it, but no bench runs the table on the macro models, where it is behind the wrapper's falling-edge stage, and the long runs, the full-design synthesis and the gate-level run predate it.
