@@ -792,6 +792,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 59.5 and 25.9
      - 0, 0
      - 46 min, peak not recorded
+   * - ``nen_acq_peak``
+     - 5,462 (2 macros)
+     - 6,548
+     - 3,709 um2, 43%
+     - 738.7 and 753.8
+     - 55.7 and 30.4
+     - 0, 0
+     - 43 min, peak not recorded
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -804,7 +812,9 @@ for 11,003 cells on a die of 39,209 um2.
 
 ``nen_acq_replica`` was routed at ``NUM_CORES=2`` before detailed routing and 6 in it, on the sources just before
 the peak search's bin table moved into a RAM, which does not touch the replica. Its peak memory and worst paths were
-not recorded.
+not recorded. ``nen_acq_peak`` was routed at ``NUM_CORES=2`` on the current sources, and its worst setup path runs
+from ``read_bin_i`` into the bin table's falling-edge address stage (``u_table.g_macro.ram_raddr_q``), in half a
+period.
 
 The rows from ``nen_lock_post`` down were run on the sources in which the context control registers its late check
 ahead of the context RAM arbiter, with the build files of the lock sub-units and the FFT stage, and none of their

@@ -202,7 +202,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
-| line and branch coverage of `rtl/` by 54 of the 55 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,431 line points, 99.1% of 1,772 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` by 65 of the 66 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,435 line points, 99.1% of 1,770 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
 | that netlist from X through reset in Icarus | the 15 control outputs, the 43 RAM stage flags and the 136 macro enable pins known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
@@ -290,6 +290,5 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), but no completed run of it is recorded, and `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
-- The coverage figures come from the last `.ci/run`. `make coverage` has not been run since the ten `_macros` builds, the band time-loss case of `dma_cmdq` and the acquisition bin table RAM were added, so the lines of the new table logic in `nen_acq_peak` and `nen_acq_record` are not yet measured.
 - The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
 - The acquisition bin table sits in a 64-word RAM behind `nen_ram_1r1w`, two `fakeregfile_64x64` on the macros. `.ci/run` passed on it, and `nen_acq_peak` is routed with it, but no bench runs the table on the macro models, where it is behind the wrapper's falling-edge stage, and the long runs, the full-design synthesis and the gate-level run predate it.
