@@ -317,8 +317,9 @@ acq-trials:
 	@ACQ_TRIALS=$(ACQ_TRIALS) ACQ_TRIAL_JOBS=$(ACQ_TRIAL_JOBS) python3 dv/tb/acq_trials/test.py
 
 # Top-level runs far past the CI time aim. make test runs the same configurations over a short
-# slice. The long runs build the bench again at -Os in LONG_DIR, once for every test that shares
-# it (dv/run_tests.sh name NAME gives the build's name). top-50ms runs band 0 at +100 ppm with
+# slice. The long runs build the bench again at -Os in LONG_DIR, from the build file of the test
+# that names the shared build (dv/run_tests.sh name NAME gives it), so the top-level long runs share
+# one build and Verilator finds it up to date after the first. top-50ms runs band 0 at +100 ppm with
 # band 1 at -100 ppm and at +100 ppm side by side for LONG_MS milliseconds; top-r1 runs R1_MS
 # milliseconds of the all-channel update latency measurement.
 LONG_MS ?= 50
@@ -326,7 +327,7 @@ R1_MS ?= 20
 LONG_DIR = $(BUILD)/long
 
 long_name = $(shell dv/run_tests.sh name $(1))
-long_build = OPT_FAST=-Os dv/run_tests.sh build $(call long_name,$(1)) dv/tb/$(1)/tb.f \
+long_build = OPT_FAST=-Os dv/run_tests.sh build $(call long_name,$(1)) dv/tb/$(call long_name,$(1))/tb.f \
   $(LONG_DIR)/$(call long_name,$(1)) > $(LONG_DIR)/$(call long_name,$(1)).build.log 2>&1 || \
   { tail -n 20 $(LONG_DIR)/$(call long_name,$(1)).build.log; exit 1; }
 long_run = $(LONG_DIR)/$(call long_name,$(1))/V$(call long_name,$(1)) +verilator+rand+reset+2 +verilator+seed+1 \
