@@ -881,9 +881,9 @@ Long runs
 ---------
 
 These targets measure figures that do not fit the CI time. ``make test`` runs a fixed slice of each. The top-level
-targets build the shared bench again at ``-Os`` in ``build/long``. The build folder is shared, but each target
-builds it again, because the test's own ``tb.f`` on the Verilator command line counts as a change. None of the
-runs below has been made on the current sources.
+targets build the shared bench again at ``-Os`` in ``build/long``, each from the build file of the test that names
+the shared build, so Verilator finds the build up to date after the first target. None of the runs below has been
+made on the current sources.
 
 * ``make acq-trials``: the 500 seeded acquisition trials on the ``acq_unit`` bench at the target job (C/N0 28 to 44 dB-Hz, threshold 3.5),
   every result bit-exact against the model and the decision agreement with the NumPy float search. Its last run

@@ -66,6 +66,7 @@ The full table with every figure is under Measured results, each with the make t
 | code and carrier jitter within 1 dB of theory, 45 dB-Hz, 15 Hz PLL, 1 Hz DLL | carrier -0.11 dB, code -0.26 dB, 8 channels of 2,000 dumps pooled | `make test T=loop_jitter` |
 | every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms on the sources before the start hold; 710 cycles (1.8 us) over 2 ms on the current sources | `make top-r1`, `make test T=top_r1` |
 | no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
+| PPS within one core cycle of its instant, error word exactly the residual | every edge cycle and residual equal to a cycle-by-cycle reference on the unit, and to the time-base model at the top with each commit cycle fitted within its register write | `make test T=time_pps`, `make test T=top_time` |
 | 384 MHz at the slow corner | `nen_top` synthesized whole with +107.0 ps setup at WC (before the bin table RAM); 19 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; 7 sub-units not run and 2 pieces without a build file of their own (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
 
 ## Status
@@ -101,11 +102,11 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured on the unit, closed loops bit-exact at the top level (`top_codes`, `top_r1`), laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model, also at the top level (`top_lock`, `top_fe`), C/N0 within 1 dB on the unit and on the model chain only (`make top-lock-long`), `nen_lock_front` and `nen_lock_post` laid out on ASAP7 |
 | `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), entry times exact on the unit (`time_entry`) and only bounded at the top, `nen_epoch` laid out on ASAP7 with the RAM wrapper's falling-edge stage |
-| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there in the last run of `make acq-trials` on earlier sources, jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`, last run before the bin table moved into a RAM), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), three sub-units laid out on ASAP7 |
+| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there in the last run of `make acq-trials` on earlier sources, jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), three sub-units laid out on ASAP7 |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, also at the top level (`top_time`, `top_epoch`, the commit cycles fitted within their register writes), laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, also at the top level (`top_axi`, `top_cmds`), bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, every register of the four headers at the top level (`regs_map`), interrupt lines 1 to 5 raised and cleared at the top and line 0 only raised, both laid out on ASAP7 |
-| `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` in the last `.ci/run`, synthesized whole with no negative setup slack at WC, both before the acquisition bin table moved into a RAM, reduced netlist passing the gate scenario and the 50ms slice |
+| `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` in the last `.ci/run`, synthesized whole with no negative setup slack at WC before the acquisition bin table moved into a RAM, reduced netlist passing the gate scenario and the 50ms slice |
 
 ## Documents
 
@@ -163,8 +164,9 @@ On a clean clone of the RTL and testbench submitted here (an empty build folder 
 54 minutes (3,259 s) pinned to six processors (`taskset -c 0-5`) while two layouts used the other two: `make test`
 76 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed, 2 waived and 4
 proved, and `make coverage` 99.5% of 1,435 line points, 99.1% of 1,770 branch points and every cover point hit, from
-65 of 66 tests. The commits after that run change only documents. `.ci/run` prints no time per target, and it has not
-been timed on two processors or on an idle machine.
+65 of 66 tests. The commits after that run change only documents and the long-run targets of the Makefile, which
+`.ci/run` does not call. `.ci/run` prints no time per target, and it has not been timed on two processors or on an idle
+machine.
 
 ## Measured results
 
@@ -267,8 +269,9 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24. The safety proof at depth 20 passed on a commit whose proof inputs are the same as the current sources (task `cmdq_safety` of `make formal`, 18 minutes). A second run on the current sources found no failure up to bound 18 for all seven properties and bound 19 for four of them, and was ended undecided after about 80 minutes on a machine loaded about fourfold.
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies. The miters of m007, m020 and both of m033 were run again on the current sources with the commands of `doc/mutants.rst` and prove the same depths. On a machine loaded about fourfold the m033 miter of `nen_acq_search` took 14.5 minutes, and a first attempt stopped at the 20-minute limit of `dv/mutants/miter.sh` undecided. The ROM of m032 has not changed since its proof. `make mutants` takes all four from `dv/mutants/proved.txt` without proving them again, so a change to their modules needs `make mutant-miter` or `make mutant-proof` run again by hand. All five proofs of `doc/mutants.rst` passed again on the current RTL.
+- Lint waivers are the `verilator lint_off` regions in `rtl/` (85 `SYNCASYNCNET`, 45 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. 27 lint waivers have no reason written beside them: 22 `SYNCASYNCNET` at the start of assertion sections, where the reset that disables the assertions is the cause given at the 60 others, and five `UNUSEDSIGNAL` (`nen_channels` in `nen_pkg.sv`, `merge_flags` in `nen_lock_update.sv`, `magnitude` and `shifted` in `nen_lock_front.sv`, `aligned` in `nen_lock_post.sv`).
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `.ci/run` took 44 minutes on four processors and, in an earlier version, 55 minutes on two, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
+- `.ci/run` took 54 minutes on six processors for this release, and 44 minutes on four and, in an earlier version, 55 minutes on two before it, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it), and interrupt line 0 is checked high after a PPS edge in `top_time` but not low after its clear (lines 1 to 5 are checked both ways).
 - Some outcomes of the interface chapter are read from the RTL and checked by no test, because no test was written for them: an update of a front-end statistic in the cycle of a `FE_SNAPSHOT` write, a write of 3 to `FE_COMMIT` (`fe_reset` drives the commit and the clear into the front end together, but with the discontinuity already clear), an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), an update commit of a channel that a band reset or an overrun stopped, the `NEN_CFG_SMALL` limits other than those of acquisition, and the longest wait of a command push (its response 433 cycles after it is accepted, with both bands reset during it), where `dma_cmdq` checks each push of its scenarios against 500 cycles.
