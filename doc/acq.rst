@@ -781,6 +781,10 @@ integer reference written from this chapter in Python (``dv/tb/acq_search/acq_re
        generator cut to 255 chips, because a 32-bit step cannot put 1,023 chips in 512 points. Every record is
        compared bit for bit with the C model.
      - passes, 228 checks, 38 records of 19 jobs
+   * - ``acq_small_macros``
+     - The ``acq_small`` bench built with ``NEN_ASAP7_MACROS``, so the bin table and the unit's other RAMs run on the
+       macro models behind the wrappers' falling-edge stage, with the stage assertions on.
+     - passes, 228 checks, 38 records of 19 jobs
 
 Decision agreement
 ------------------

@@ -619,7 +619,8 @@ to synthesize on one core, every other sub-unit less than three.
 
 The peak search holds its 64-entry bin table (103 bits an entry) in two ``fakeregfile_64x64`` behind
 ``nen_ram_1r1w``, and 1,106 flops remain. Its worst setup path runs from the ``read_i`` port into the wrapper's
-falling-edge input stage, which leaves half a period after the port budget. The full-design and ``nen_acq`` figures
+falling-edge input stage, which leaves half a period after the port budget. ``acq_small_macros`` runs the table on
+the macro models at ``NEN_CFG_SMALL``, where it keeps its 64 entries. The full-design and ``nen_acq`` figures
 above were measured with the table in 6,592 flops and a 64-way read multiplexer (42,453 cells for the peak search
 alone), and have not been repeated.
 
@@ -1009,7 +1010,7 @@ period after the registers in front of the wrapper and half a period before the 
   same cycle as before, and ``CodeRamReadLatency`` stays at three cycles.
 
 The behavioral arrays of simulation have no stage. Only testbenches that define ``NEN_ASAP7_MACROS`` run it
-(``common_ram_asap7`` for every macro shape of both wrappers, ``acq_fft``, and the ``_macros`` builds of ten unit
+(``common_ram_asap7`` for every macro shape of both wrappers, ``acq_fft``, and the ``_macros`` builds of eleven unit
 benches in the test plan), and the wrapper asserts at every rising edge that the stage holds the wrapper's inputs,
 so an input that changes after the falling edge fails the run. The benches of the epoch gatherer, the command queue and the record rings drive their inputs just after the
 rising edge, because a port of each unit reaches a wrapper within the cycle (``locked_i``, ``cmd_status_pop_i`` and

@@ -399,7 +399,8 @@ Unit tests
    * - ``common_ram_asap7``
      - Both wrappers tiled onto every ASAP7 macro model in width and depth.
    * - ``code_ram_macros``, ``code_fill_macros``, ``smem_ring_macros``, ``lane_macros``, ``lane_unit_macros``,
-       ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``
+       ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``,
+       ``acq_small_macros``
      - The bench without the suffix, built with ``NEN_ASAP7_MACROS`` on the macro models, so the RAM wrappers'
        falling-edge stage and its assertions see the unit's own traffic. Each prints the same check counts as its
        behavioural build.
