@@ -61,6 +61,8 @@ package lane_ref_pkg;
     bit primary[];
     bit secondary[];
     code_gen_state_t state_at[];  // generator state producing chip j
+    static longint far_chips = 0;  // chips read two or more periods away
+    static longint far_starts = 0;  // start states two or more periods back
 
     static function bit parity(int value);
       bit p = 0;
@@ -117,6 +119,7 @@ package lane_ref_pkg;
     // chip at position pos of the period with secondary index x, one secondary step per period crossed
     function bit chip(int pos, int x);
       int sl = slength();
+      if (pos < -length || pos >= 2 * length) far_chips++;
       while (pos < 0) begin
         pos += length;
         x = (x + sl - 1) % sl;
@@ -133,6 +136,7 @@ package lane_ref_pkg;
       int pos = k - int'(WindowBehind);
       int sx = x;
       code_gen_state_t s;
+      if (pos < -length) far_starts++;
       while (pos < 0) begin
         pos += length;
         sx = (sx + slength() - 1) % slength();

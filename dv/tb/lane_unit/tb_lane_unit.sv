@@ -4,6 +4,7 @@ module tb_lane_unit;
 
   import nen_pkg::*;
   import lane_ref_pkg::*;
+  import nen_model_dpi::*;
 
   localparam nen_cfg_t CFG = NEN_CFG_DEFAULT;
   localparam int Lane = 0;
@@ -314,6 +315,7 @@ module tb_lane_unit;
 
   pending_update_t loop_queue[$];
   int dumps_seen[Contexts];
+  dump_t lane_dumps[Contexts][$];  // every dump taken, for the C model check
 
   function automatic bit dump_equal(dump_t a, dump_t b);
     return a == b;
@@ -327,6 +329,7 @@ module tb_lane_unit;
       fail($sformatf("dump for channel %0d", d.channel));
       return;
     end
+    lane_dumps[c].push_back(d);
     m = null;
     foreach (models[c][t]) begin
       if (models[c][t].dumps.size() != 0 && int'(models[c][t].dumps[0].generation) == int'(d.generation)) begin
@@ -703,6 +706,7 @@ module tb_lane_unit;
       hold_update[c] = 0;
       held_update[c].delete();
       dumps_seen[c] = 0;
+      lane_dumps[c].delete();
     end
     commit_queue.delete();
     host_cmds.delete();
@@ -1682,6 +1686,258 @@ module tb_lane_unit;
     if (update_events[0] != 0) fail("reserved mode: a context in mode 3 waited for an update");
   endtask
 
+  // SCENARIO: CODES OF 3 TO 5 CHIPS
+  // Start chips below WindowBehind put the first window chip one or two periods back, and the taps four chips
+  // from the prompt reach two periods away on the 3-chip code. Every dump, latch and status is also checked
+  // against the C model, which shares no code with the reference.
+  localparam int ShortGrid = 9;  // lengths 3 to 5 at start chips 0 to 2
+  localparam longint ShortTwoChips = 64'd1 << 49;
+
+  chandle model_ring;
+  dump_t model_dumps[Contexts][$];
+  epoch_latch_t model_latches[Contexts][$];
+  cmd_status_t model_statuses[Contexts][$];
+
+  // Loads the C model's ring and code RAM with the samples and words that the bench models serve.
+  function automatic void model_load(longint blocks);
+    if (model_ring == null) begin
+      model_ring = nen_model_ring_new();
+      for (int a = 0; a < (1 << CodeRamAddrWidth); a++) nen_model_code_ram_write(a, longint'(code_word(a)));
+    end
+    for (longint b = 0; b < blocks; b++) begin
+      block_flags_t f = ring_cfg::flags(b);
+      for (longint n = b * 512; n < (b + 1) * 512; n++) nen_model_ring_write(model_ring, n, ring_sample(n));
+      nen_model_ring_flags(model_ring, b, int'(f.gap), int'(f.overflow), int'(f.overrun), int'(f.blanked),
+                           int'(f.band_gen));
+    end
+  endfunction
+
+  // Runs the C model over a reference track with its commands and epoch, and answers every wait with the bench's
+  // loop update for that dump.
+  task automatic model_track(int k, chan_model m);
+    chandle h = nen_model_chan_new(m.ch);
+    int result;
+    dump_t d;
+    epoch_latch_t l;
+    int tag;
+    int status;
+    longint index;
+
+    model_dumps[k].delete();
+    model_latches[k].delete();
+    model_statuses[k].delete();
+    nen_model_chan_set_generation(h, m.gen - 1);
+    if (model_chan_start(h, m.cfg) != 0) fail($sformatf("C model refused the start of channel %0d", m.ch));
+    foreach (m.cmds[i]) begin
+      if (model_command(h, m.cmds[i].cmd) != 0) fail($sformatf("C model refused command %0d", m.cmds[i].cmd.tag));
+    end
+    if (m.epoch_index >= 0) void'(nen_model_chan_epoch(h, m.epoch_index, int'(m.epoch_number)));
+
+    do begin
+      result = nen_model_chan_run(h, model_ring, end_block * 512);
+      while (model_dump_pop(h, d)) model_dumps[k].push_back(d);
+      if (result == RunWait) begin
+        d = model_dumps[k][$];
+        void'(nen_model_chan_update(
+            h, int'(d.generation), int'(update_carr(m.ch, int'(d.generation), int'(d.dump_count))),
+            longint'(update_code(m.ch, int'(d.generation), int'(d.dump_count)))));
+      end
+    end while (result == RunWait);
+    if (result != RunDone) fail($sformatf("C model of channel %0d stopped with %0d", m.ch, result));
+
+    while (model_latch_pop(h, l)) model_latches[k].push_back(l);
+    while (nen_model_outcome_pop(h, tag, status, index) != 0) begin
+      cmd_status_t s;
+      s.tag = 16'(tag);
+      s.channel = channel_t'(m.ch);
+      s.status = cmd_status_e'(status);
+      s.index = sample_index_t'(index);
+      model_statuses[k].push_back(s);
+    end
+  endtask
+
+  // An LFSR or memory code of a few chips with both chip values in its period.
+  function automatic code_cfg_t tiny_code(int k, int length, code_source_e source, int secondary_length);
+    code_cfg_t c = '0;
+    int attempt = 0;
+    c.source = source;
+    c.length = 16'(length);
+    c.secondary_length = 16'(secondary_length);
+    c.subcarrier = (k % 3 == 1) ? 16'h00FF : 16'h0000;
+    forever begin
+      code_model probe;
+      int ones = 0;
+      if (source == CodeLfsr) begin
+        c.g1_feedback = (length == 5) ? 14'h0014 : 14'h0006;
+        c.g1_output = (length == 5) ? 14'h0010 : 14'h0004;
+        c.g1_init = LfsrWidth'(1 + (k + attempt) % 7);
+        c.g1_restart = (k == 4) ? 16'd3 : 16'd0;
+        c.g2_feedback = 14'h0003;
+        c.g2_output = 14'h0002;
+        c.g2_init = LfsrWidth'(1 + attempt % 3);
+      end else begin
+        c.memory_base = CodeRamAddrWidth'(1000 + 8 * k + attempt);
+      end
+      c.secondary_base = CodeRamAddrWidth'(2000 + 8 * k);
+      probe = new(c);
+      foreach (probe.primary[j]) ones += int'(probe.primary[j]);
+      if (ones != 0 && ones != length) return c;
+      attempt++;
+    end
+  endfunction
+
+  task automatic scenario_short_codes();
+    real mchips[4] = '{1.023, 2.5, 5.115, 10.23};
+    chan_mode_e modes[3] = '{ModeScalar, ModeVector, ModeHybrid};
+    longint epoch_sample = 512 * 8 + 301;
+    longint far_chips = code_model::far_chips;
+    longint far_starts = code_model::far_starts;
+    chan_model m[Contexts];
+    int tag = 600;
+    int lane_total = 0;
+    int moves = 0;
+    int applied = 0;
+
+    begin_scenario(13, 85, 2, 30);
+    model_load(end_block);
+
+    // configurations
+    for (int k = 0; k < Contexts; k++) begin
+      chan_cfg_t cfg;
+      code_cfg_t code;
+      real rate;
+      int periods;
+      if (k < ShortGrid) begin
+        int length = 3 + k % 3;
+        code = tiny_code(k, length, (k % 2 == 0) ? CodeLfsr : CodeMemory, ((k / 2) % 2 == 1) ? 3 + 2 * (k % 3) : 0);
+        rate = mchips[k % 4] / 48.0;
+        periods = int'(700.0 * rate / real'(length));
+        if (periods < 1) periods = 1;
+        cfg = make_cfg(code, modes[(k + k / 3) % 3], k % 2, rate, 0.003 * (k - 4), k / 3, 1, periods, k);
+      end else begin
+        // codes that wrap every 12 to 40 samples
+        case (k)
+          9: cfg = make_cfg(tiny_code(k, 3, CodeMemory, 7), ModeVector, 0, 0.25, 0.01, 0, 1, 1, k);
+          10: cfg = make_cfg(tiny_code(k, 4, CodeLfsr, 5), ModeScalar, 1, 0.25, -0.01, 2, 1, 2, k);
+          default: cfg = make_cfg(tiny_code(k, 5, CodeMemory, 0), ModeHybrid, 0, 0.125, 0.02, 1, 1, 1, k);
+        endcase
+      end
+      cfg.tap_offset[TapVeryEarly] = 10'sd256;
+      cfg.tap_offset[TapVeryLate] = -10'sd256;
+      if (k % 2 == 1) cfg.tap_offset[TapNoise] = -10'sd256;
+      m[k] = add_track(k, 1, cfg);
+    end
+
+    // +2 and -2 chips mid-block, then -2 chips just after a code epoch, which borrows a period, and
+    // again four samples later, which the window refuses. The last move lies two blocks on, because the
+    // host sends it only once the move after the epoch has its status, and the lane has loaded that block.
+    for (int k = 0; k < Contexts; k++) begin
+      chan_model dry = new(Lane * Contexts + k, 1, m[k].cfg);
+      nco_cmd_t c[5];
+      longint wrap = -1;
+      c[0] = make_cmd(Lane * Contexts + k, tag++, 512 * 3 + 97 + 13 * k);
+      c[0].code_adjust = 51'(ShortTwoChips);
+      c[1] = make_cmd(Lane * Contexts + k, tag++, 512 * 4 + 250 + 11 * k);
+      c[1].code_adjust = -51'(ShortTwoChips);
+      dry.add_command(c[0], ExpectApplied);
+      dry.add_command(c[1], ExpectApplied);
+      dry.run(512 * 7);
+      foreach (dry.epoch_samples[i]) begin
+        if (wrap < 0 && dry.epoch_samples[i] >= 512 * 6) wrap = dry.epoch_samples[i];
+      end
+      if (wrap < 0) fail($sformatf("short codes: context %0d has no code epoch in block 6", k));
+      c[2] = make_cmd(Lane * Contexts + k, tag++, wrap + 1);
+      c[2].code_adjust = -51'(ShortTwoChips);
+      c[2].carr_adjust = 32'sd1000 * k;
+      c[3] = make_cmd(Lane * Contexts + k, tag++, wrap + 5);
+      c[3].code_adjust = -51'(ShortTwoChips);
+      c[4] = make_cmd(Lane * Contexts + k, tag++, wrap + 1100);
+      c[4].code_adjust = 51'(ShortTwoChips);
+      c[4].set_carr_step = 1'b1;
+      c[4].carr_step = 32'sd2000000 * (k - 6);
+      foreach (c[i]) queue_command(m[k], c[i], ExpectApplied, -1);
+    end
+
+    // references
+    for (int k = 0; k < Contexts; k++) begin
+      run_with_epoch(m[k], 21, epoch_sample);
+      expect_statuses(m[k]);
+      if (m[k].latches.size() == 1) expected_latch[Lane*Contexts+k] = m[k].latches[0];
+      else fail($sformatf("short codes: context %0d has %0d latches in the reference", k, m[k].latches.size()));
+      model_track(k, m[k]);
+    end
+    epoch_after_start(Contexts - 1, 21, epoch_sample);
+
+    // the reference against the C model
+    for (int k = 0; k < Contexts; k++) begin
+      checks++;
+      if (m[k].dumps.size() != model_dumps[k].size()) begin
+        fail($sformatf("short codes: context %0d has %0d dumps in the reference and %0d in the C model", k,
+                       m[k].dumps.size(), model_dumps[k].size()));
+      end
+      foreach (m[k].dumps[i]) begin
+        if (i < model_dumps[k].size() && m[k].dumps[i] != model_dumps[k][i]) begin
+          fail($sformatf("short codes: context %0d dump %0d at %0d differs between the reference and the C model",
+                         k, i, m[k].dumps[i].index));
+          break;
+        end
+      end
+      checks++;
+      if (model_latches[k].size() != 1) begin
+        fail($sformatf("short codes: context %0d has %0d latches in the C model", k, model_latches[k].size()));
+      end else begin
+        epoch_latch_t l = model_latches[k][0];
+        l.generation = m[k].latches[0].generation;
+        l.mode = m[k].latches[0].mode;
+        if (l != m[k].latches[0]) fail($sformatf("short codes: context %0d latch differs from the C model", k));
+      end
+      checks++;
+      if (model_statuses[k].size() != m[k].statuses.size()) begin
+        fail($sformatf("short codes: context %0d has %0d statuses in the reference and %0d in the C model", k,
+                       m[k].statuses.size(), model_statuses[k].size()));
+      end else begin
+        foreach (m[k].statuses[i]) begin
+          if (m[k].statuses[i] != model_statuses[k][i]) begin
+            fail($sformatf("short codes: context %0d status of tag %0d differs from the C model", k,
+                           m[k].statuses[i].tag));
+          end
+        end
+      end
+      foreach (m[k].statuses[i]) begin
+        moves++;
+        applied += int'(m[k].statuses[i].status == CmdApplied);
+      end
+    end
+
+    wait_done("short codes");
+
+    // the lane against the C model
+    for (int k = 0; k < Contexts; k++) begin
+      checks++;
+      lane_total += lane_dumps[k].size();
+      if (lane_dumps[k].size() != model_dumps[k].size()) begin
+        fail($sformatf("short codes: context %0d gave %0d dumps, not the %0d of the C model", k,
+                       lane_dumps[k].size(), model_dumps[k].size()));
+      end else begin
+        foreach (lane_dumps[k][i]) begin
+          if (lane_dumps[k][i] != model_dumps[k][i]) begin
+            fail($sformatf("short codes: context %0d dump at %0d differs from the C model", k,
+                           model_dumps[k][i].index));
+            break;
+          end
+        end
+      end
+    end
+    checks++;
+    if (code_model::far_chips == far_chips || code_model::far_starts == far_starts) begin
+      fail("short codes: no chip or start state two periods away");
+    end
+    $display("short codes: %0d dumps and %0d latches bit-exact against the C model, %0d of %0d moves applied",
+             lane_total, Contexts, applied, moves);
+    $display("short codes: %0d chip reads and %0d start states two or more periods away in the reference",
+             code_model::far_chips - far_chips, code_model::far_starts - far_starts);
+  endtask
+
   // SCENARIO: ORDINARY BLOCKS
   // Twelve contexts that do not dump, for the per-pass overhead of a plain block.
   task automatic scenario_ordinary();
@@ -1733,6 +1989,7 @@ module tb_lane_unit;
     scenario_hold_stall();
     scenario_hold_loss();
     scenario_reserved_mode();
+    scenario_short_codes();
     tb_verdict(checks, errors);
   end
 

@@ -285,7 +285,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `make top-acq` and `make top-lock-long` were run from one long build that `make top-acq` made before the bin table moved into its RAM wrapper, the lock runs started with the target's exact arguments on that build rather than through the target. Each top-level long target builds the bench again, because Verilator takes the test's own `tb.f` on its command line as a change, although the build folder is shared.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of eleven unit benches, among them `acq_small_macros` with the acquisition unit at `NEN_CFG_SMALL`. Every other bench, the top level and the acquisition unit at its default size included, runs the behavioral arrays, which have no stage.
 - Three unit ports reach a RAM wrapper's falling-edge stage within the cycle, although the synthesis chapter asks for wrapper inputs from a register or a short multiplexer: `locked_i` of the epoch gatherer (entry RAM write data), the status pop of the command queue (status FIFO read enable) and the W ready of `axi_rsp_i` in the record rings (staging RAM read enables). They have half a period, and no chapter gives such a port a half-cycle limit. At the top level `locked_i` and the status pop come from registers, while the W ready comes straight from the block's AXI port. The epoch, command queue and record ring benches drive their inputs just after the rising edge, as a register would, because an input changed at the falling edge reached the stage after it had loaded and stopped `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` on a stage assertion. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
-- The `lane_unit` reference moves a tap or start position across any number of code periods, but its bench runs only codes of 127 chips and more, so that path was read and not run. Codes of 3 to 5 chips run in `lane` and `dv_model_selftest` only.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), but no completed run of it is recorded, and `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
