@@ -251,10 +251,9 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - ``lane_unit`` (a start behind an open epoch with the gatherer stalled for 4,220 cycles, a restart behind a
        time loss with the gatherer taking one entry in six cycles, and the 270 orders of A7), and ``top_hold`` at the
        top level (a start on a lane that holds an epoch cut by a second epoch commit, with the measurement ring out of
-       room, granted within 17 cycles while the next epoch waited 61,731 cycles at the port, in a run that measured
-       the wait up to a commit behind the start). ``top_hold_axi`` holds the record path by AXI backpressure through
-       both starts, but no completed run of it, or of ``top_hold`` with the wait measured at the commit register, is
-       recorded, and neither was run against the earlier hold rule, a listed known issue.
+       room, granted 2 cycles after the lane took it while the next epoch waited 61,731 cycles at the port).
+       ``top_hold_axi`` holds the record path by AXI backpressure through both starts, each granted 2 cycles after
+       the lane took it. Neither was run against the earlier hold rule, a listed known issue.
    * - A10
      - low
      - The RTL run of ``top_lock`` placed the noise tap 4 chips from the prompt for every PRN. For PRNs 2, 3 and 4

@@ -18,10 +18,7 @@ module tb_dma_cmdq;
 
   `include "dv/common/nen_tb_base.svh"
 
-  // Inputs are driven just after the rising edge, as from a register. The RAM wrappers on the
-  // macro models load their input stage on the falling edge, so a change there would be missed.
-  logic drive_clk;
-  assign #(DriveDelay) drive_clk = clk;
+  `include "dv/common/nen_tb_drive.svh"
 
   // ==========================================================================
   // DUT

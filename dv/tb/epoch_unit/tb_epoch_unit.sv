@@ -15,15 +15,12 @@ module tb_epoch_unit;
   localparam int DriveDelay = 100;  // clock to output of a driving register, ps
 
   logic   clk = 1'b0;
-  logic   drive_clk;
   logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #1302 clk = ~clk;
 
-  // Inputs are driven just after the rising edge, as from a register. The RAM wrappers on the
-  // macro models load their input stage on the falling edge, so a change there would be missed.
-  assign #(DriveDelay) drive_clk = clk;
+  `include "dv/common/nen_tb_drive.svh"
 
   // DEVICE UNDER TEST
   logic          [   Lanes-1:0] latch_valid = '0;

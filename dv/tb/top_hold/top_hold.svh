@@ -555,14 +555,8 @@
     endtask
 
     initial begin
-      wait (scenario == ScenarioHold);
-      run_hold(1'b0);
-      finish_scenario();
-    end
-
-    initial begin
-      wait (scenario == ScenarioHoldAxi);
-      run_hold(1'b1);
+      wait (scenario inside {ScenarioHold, ScenarioHoldAxi});
+      run_hold(scenario == ScenarioHoldAxi);
       finish_scenario();
     end
   end

@@ -183,7 +183,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | lane start wait behind epochs outside a time loss, start behind an open epoch with the gatherer stalled for 4,220 cycles | 15 cycles | at most 97 (lane chapter) | `make test T=lane_unit` |
-| the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted within 17 cycles while the cut epoch's successor waited 61,731 cycles at the port, last run before the wait was measured at the commit register | at most 97 (lane chapter) | `make test T=top_hold` |
+| the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted 2 cycles after the lane took it while the cut epoch's successor waited 61,731 cycles at the port | at most 97 (lane chapter) | `make test T=top_hold` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
 | all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check, not run on the current sources | no sample dropped over 50 ms | `make top-50ms` |
@@ -286,7 +286,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of eleven unit benches, among them `acq_small_macros` with the acquisition unit at `NEN_CFG_SMALL`. Every other bench, the top level and the acquisition unit at its default size included, runs the behavioral arrays, which have no stage.
 - Three unit ports reach a RAM wrapper's falling-edge stage within the cycle, although the synthesis chapter asks for wrapper inputs from a register or a short multiplexer: `locked_i` of the epoch gatherer (entry RAM write data), the status pop of the command queue (status FIFO read enable) and the W ready of `axi_rsp_i` in the record rings (staging RAM read enables). They have half a period, and no chapter gives such a port a half-cycle limit. At the top level `locked_i` and the status pop come from registers, while the W ready comes straight from the block's AXI port. The epoch, command queue and record ring benches drive their inputs just after the rising edge, as a register would, because an input changed at the falling edge reached the stage after it had loaded and stopped `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` on a stage assertion. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
-- The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), but no completed run of it is recorded, and `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
+- The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter). Both pass on the current sources. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
 - The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
