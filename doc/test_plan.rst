@@ -399,7 +399,8 @@ Unit tests
    * - ``common_ram_asap7``
      - Both wrappers tiled onto every ASAP7 macro model in width and depth.
    * - ``code_ram_macros``, ``code_fill_macros``, ``smem_ring_macros``, ``lane_macros``, ``lane_unit_macros``,
-       ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``
+       ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``,
+       ``acq_small_macros``
      - The bench without the suffix, built with ``NEN_ASAP7_MACROS`` on the macro models, so the RAM wrappers'
        falling-edge stage and its assertions see the unit's own traffic. Each prints the same check counts as its
        behavioural build.
@@ -424,7 +425,7 @@ Unit tests
    * - ``lane``
      - Lane testbench written from the port list against the C reference model: every dump, latch and command status bit-exact against the C model, NCO continuity at context swaps, commands at even and odd samples mid-block, a code wrap, dump and command on one sample, a scalar to vector switch mid-integration, late and out-of-range commands, adjustments of plus and minus two chips and beyond, a stop and restart between a dump and its update, -1 chip after and +1 chip before a code epoch, overrun, time loss, reset under traffic, starts below WindowBehind on six contexts (7-chip LFSR and memory codes, a 31-chip LFSR code, C/A with and without a secondary code, and a 5-chip memory code with a secondary code whose window begins two periods back, with taps four chips either side of the prompt, 1,504 dumps bit-exact), codes of 3, 4 and 5 chips on twelve contexts in two rounds (LFSR and memory codes started on chips 0, 1 and 2, with and without a secondary code and BOC(1,1), in all three modes, with moves of plus and minus two chips mid-block and minus two just after a code epoch, and three codes dumping 13 to 43 times in one block, 1,085 dumps bit-exact and all 84 chip moves applied as in the model, with an epoch latched in every block, ``make test T=lane``), and 20 ms of full-scale input on four contexts whose dumps must reach exactly 80 x 960,096 on every tap without a wrap.
    * - ``lane_unit``
-     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9).
+     - Second lane testbench with its own per-sample reference in SystemVerilog: the same corner cases on twelve contexts, plus the cycles per block period with every context dumping in one block, and a restart commit in every cycle around a band's time loss with an epoch from before the loss held by the lane (270 orders, every epoch complete with its absent entries, the next one latched by the new track), and the start hold bounds of the lane chapter: a start behind an open epoch with the gatherer stalled, and a restart behind a time loss with the gatherer at its slowest (A9). Codes of 3, 4 and 5 chips run on all twelve contexts: LFSR and memory codes started on chips 0, 1 and 2, so that the window begins one or two periods back, with and without a secondary code and BOC(1,1), in all three modes, with taps four chips either side of the prompt, moves of plus and minus two chips mid-block, minus two just after a code epoch and again four samples later, and three codes that wrap every 12 to 40 samples. Every dump, latch and status of that scenario is checked against the C model as well as the reference (998 dumps and 12 latches, 55 of 60 moves applied and 5 refused by the window rule, 38,611 chip reads and 7 start states two or more periods away, ``make test T=lane_unit``).
    * - ``sched_unit``
      - Scheduler of 3 lanes by 12 contexts with behavioural lanes at 4,096 and 4,095.6 cycles per block: every pass starts where the last ended, no dispatch in flight or while waiting, priority, release, wait bound, a lone context five blocks behind the writer (R5).
    * - ``merge_unit``
@@ -592,11 +593,9 @@ Unit tests
        host reads the ring, and the next two sets must be written. The cut set and both later sets are compared
        bit-exact against the C epoch and lane models (entry times within 400 cycles of the capture of their sample),
        every dump record of the six channels against the lane and loop models, the first dump of channel 38 among
-       them, and both bands must end with no sample dropped, no gap and no ring overrun. In a run that measured the wait
-       up to the commit of channel 47, the start was granted within 17 cycles while the epoch waited 61,731 cycles at
-       the port, and the test passed with 1,036 checks and 29 dump records in about a minute of simulation
-       (``make test T=top_hold``). With the commit register measure it passed in the last ``.ci/run``, whose figures
-       were not kept.
+       them, and both bands must end with no sample dropped, no gap and no ring overrun. The start is granted 2 cycles
+       after lane 3 takes it while the epoch waits 61,731 cycles at the port, and the test passes with 1,037 checks
+       and 29 dump records in about a minute of simulation (``make test T=top_hold``).
    * - ``top_hold_axi``
      - Scenario ``+scenario=hold_axi``, the order of ``top_hold`` with the record path held by AXI backpressure.
        Host memory refuses every write address and beat from the second epoch commit to band-0 block 11, so the cut
@@ -606,8 +605,9 @@ Unit tests
        meanwhile must be published with none dropped. A second stall begins once the new epoch 0 waits at lane 3
        behind the cut one, channel 39 is started on lane 3 within the same bound, band 1 leaves reset, and lane 3
        must take the new epoch 0 before the stall ends at band-0 block 30. The checks of ``top_hold`` on the epoch
-       sets, dumps and bands then follow. It passed in the last ``.ci/run``, whose figures were not kept, and it has
-       not been run against the earlier hold rule.
+       sets, dumps and bands then follow. Both starts are granted 2 cycles after lane 3 takes them, the first stall
+       holds 73 measurement and 3 dump records for 12,165 cycles, and the test passes with 890 checks and 33 dump
+       records (``make test T=top_hold_axi``). The scenario has not been run against the earlier hold rule.
    * - ``top_codes``
      - Scenario ``+scenario=codes`` of the shared top-level bench. Seven channels tracked closed-loop for 2.4 ms on
        signals from the IF generator whose codes are loaded by software: on band 0 (+100 ppm) an E1-C-like BOC(1,1)
