@@ -521,8 +521,8 @@ ports.
 
 ``nen_acq_regs``, ``nen_acq_capture``, ``nen_acq_fft``, ``nen_acq_wipe``, ``nen_acq_spec``, ``nen_acq_coh`` and
 ``nen_acq_ncoh`` take ``CFG``, and the others have none. The rows below marked defaults were measured at full size,
-before the FFT engine, the wipe, the spectrum store and the two sums took ``CFG``, and none of them has been
-synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow corner with ideal clocks.
+before the FFT engine, the wipe, the spectrum store and the two sums took ``CFG``. Of these five only the FFT engine
+has been synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow corner with ideal clocks.
 
 .. list-table:: Acquisition sub-units
    :header-rows: 1
@@ -569,6 +569,13 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
      - 21 ``fakeram_256x64``, 3 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``, 5 ``fakeregfile_32x46``
      - 965.4
      - ``make synth SYNTH_BLOCKS=nen_acq_fft``
+   * - ``nen_acq_fft``
+     - forward transform, 1,024 points
+     - ``NEN_CFG_SMALL``
+     - 98,690, of which 12,658 flops
+     - 3 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``, 5 ``fakeregfile_32x46``
+     - 999.9
+     - ``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL``
    * - ``nen_acq_spec``
      - code spectrum RAM, product with each data spectrum
      - defaults
@@ -612,10 +619,10 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
      - 1,430.6
      - ``make synth SYNTH_BLOCKS=nen_acq_fft_stage``
 
-The FFT engine is the only sub-unit past the 40,000 cells of one layout at full size. It takes ``CFG``, so
-``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`` builds the 1,024-point engine from ``rtl/nen_acq_fft.f``.
-That run has not been made, so whether the reduced engine fits one layout is open. The FFT engine took 17 minutes
-to synthesize on one core, every other sub-unit less than three.
+The FFT engine is the only sub-unit past the 40,000 cells of one layout. At ``NEN_CFG_SMALL`` its 1,024-point form
+still has 98,690 cells, because its four twiddle multipliers and the 24-bit rails keep their widths (see above), so
+the reduced engine does not fit one layout either. On one core the full-size engine took 17 minutes to synthesize
+and the reduced one 215 s, every other sub-unit less than three minutes.
 
 The peak search holds its 64-entry bin table (103 bits an entry) in two ``fakeregfile_64x64`` behind
 ``nen_ram_1r1w``, and 1,106 flops remain. Its worst setup path runs from the ``read_i`` port into the wrapper's
@@ -1247,7 +1254,8 @@ Runs not made:
   ended with the job that ran it, after 2,170 violations in its second iteration, with no fault of the block. A run
   of the same sources from the start reached the same figures up to global routing and was in the second iteration
   of detailed routing (2,033 violations) when the machine time ran out, so the block has no routed figure.
-* ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
+* ``make synth`` of the RAM holders among the acquisition sub-units (``nen_acq_wipe``, ``nen_acq_spec``,
+  ``nen_acq_coh``, ``nen_acq_ncoh``) at ``NEN_CFG_SMALL``.
 * Both gate-level runs on the sources with the acquisition registers' replica check. ``make gate-track`` in its
   current form (Verilator, then make) passed end to end on the gate scenario on the same netlist, with 32 dump records
   bit-exact (40 min with the build, peak 4.9 GB).
