@@ -286,13 +286,23 @@ on ``event_i``.
      - 7.8
      - no sample clock
      - no sample clock
+   * - ``nen_time_entry``
+     - 5,156
+     - 0
+     - 746
+     - 1,133.8
+     - 37.2
+     - no sample clock
+     - no sample clock
 
 The rows from ``nen_code`` down were measured on the current sources with
 ``make synth SYNTH_BLOCKS="nen_dump_merge nen_lane_sched nen_code_ram nen_code nen_regs_chan nen_epoch nen_lock"``
 and ``make synth SYNTH_BLOCKS="nen_corr nen_chctx"``. ``nen_corr`` and ``nen_chctx`` are the two halves of a lane,
 built from ``rtl/nen_corr.f`` and ``rtl/nen_chctx.f``.
 ``nen_code_ram`` is the shared code memory (16 ``fakeram_256x64``) with its port arbiter, built from
-``rtl/nen_code_ram.f``. The worst setup path of ``nen_lock`` is the one of the full design, from ``write_valid_q``
+``rtl/nen_code_ram.f``. ``nen_time_entry`` was measured with ``make synth SYNTH_BLOCKS=nen_time_entry`` from its own
+build file ``rtl/nen_time_entry.f``, and its worst setup path runs from the ``sample_i`` port into the first skew stage
+(``high_band0_q``). The worst setup path of ``nen_lock`` is the one of the full design, from ``write_valid_q``
 to bit 208 of the written-back state word.
 
 Every negative hold figure is on the data input of a fakeram macro, whose hold time (50 ps) exceeds the
@@ -431,6 +441,9 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
    * - ``nen_code_ram``
      - whole, the shared code memory with its 16 macros
      - 3,487
+   * - ``nen_time_entry``
+     - whole (``rtl/nen_time_entry.f``)
+     - 5,156
    * - ``nen_code``
      - whole
      - 5,986
@@ -494,9 +507,16 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
 The lane's code generator is laid out as ``nen_code``. The lane's two output FIFOs (``u_dumps`` and ``u_latches``,
 about 17,700 cells) sit in the lane's own logic and belong to neither sub-unit, so they are not laid out. The only
 build file that holds them at their real widths is ``rtl/nen_lane.f``, the whole lane, which stays past 40,000 cells
-at ``NEN_CFG_SMALL`` (its sub-units alone add up to about 80,000). ``rtl/nen_common.f`` does name ``nen_fifo_sync``
-as a top, but the flow passes no parameter other than ``CFG``, so it would lay out the FIFO's default of four 32-bit
-words instead of the 544-bit dump records.
+at ``NEN_CFG_SMALL`` (its sub-units alone add up to about 80,000). Both are ``nen_fifo_sync`` of four entries, at
+two different types (``dump_t`` and ``epoch_latch_t``), and no build file of that module can hold them:
+
+* The flow's top-level override (slang's ``-G``, fed from ``VERILOG_TOP_PARAMS``) sets value parameters only. With
+  ``-G data_t=nen_pkg::dump_t`` both slang and Yosys's ``read_slang`` kept the 32-bit default without a message.
+* Defaults can match one of the two instances at most, and ``rtl/nen_common.f`` lints and elaborates the FIFO at its
+  defaults, without ``nen_pkg``. A default of ``dump_t`` would change that build.
+
+A lane sub-unit that holds the two FIFOs and takes ``CFG``, like ``nen_corr`` and ``nen_chctx``, would give them a
+build file of their own. It has not been made.
 
 The lock unit is laid out as its four sub-units, each from a build file that names it as top. The core instantiates
 the front and post stages, so those two are laid out alone and again inside the core. The cell counts of the table
