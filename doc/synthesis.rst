@@ -317,36 +317,41 @@ since its row was measured, and the full-design figures include the newer lane.
      - full size
      - ``NEN_CFG_SMALL``
    * - cells
-     - 378,363, of which 45,944 flops
+     - 367,940, of which 47,014 flops
      - 299,852, of which 41,637 flops
    * - macros
-     - 96 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
-       6 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
+     - 98 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
+       8 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
      - 32 (2 ``fakeram7_256x256``, 8 ``fakeram_256x64``, 6 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``,
        10 ``fakeregfile_32x46``)
    * - area
-     - 132,150 um2
+     - 132,072 um2
      - 55,805 um2
    * - ``clk_i`` setup, WC
-     - 599.5
+     - 486.8
      - 471.0
    * - ``clk_i`` hold, BC
-     - -1.9 (fakeram data input of an FFT delay line, as above)
+     - 30.8
      - -1.9 (fakeram data input of the coherent sum RAM, as above)
    * - run time
-     - 73 min
+     - 16 min at ``NUM_CORES=1`` (938 s in the flow, peak 1.6 GB)
      - 22 min at ``NUM_CORES=1``
 
 Most of the cells are the two FFT engines (about 110,000 generic cells each in a Yosys estimate), whose six
-twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table. The worst setup
-path runs from ``published_block_i`` to the ring request address, a path from input to output through the capture
-start logic, which the top level drives from the band's registered ``published_block_o``.
+twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table.
 
-The full-size figures were measured before the replica was scaled ahead of the forward transform (see the
-acquisition chapter). That change removed the code-spectrum shifter and added a 16-bit register and a negation in the
-replica path, and the unit has not been synthesized again at full size since. The ``NEN_CFG_SMALL`` column was
-measured on the sources in which the unit takes its sizes from ``CFG``. Its worst setup path is the same input to
-output path through the capture start logic.
+The full-size column was measured on the current sources, with the replica scaled ahead of the forward transform,
+the sizes taken from ``CFG``, the replica period check and the bin table in its RAM. The worst setup path runs in half
+a period from the input register of the spectrum store into the falling-edge write-data stage of the code spectrum
+RAM, through the saturation of the code spectrum. Yosys merged that register (``code_re_q``) with the identical
+input register of the products (``w_re_q``), so it drives both and reaches the stage through a chain of twelve
+buffers. The next path (+514.3 ps) runs from ``published_block_i`` to the ring request address, from input to output
+through the capture start logic, which the top level drives from the band's registered ``published_block_o``. The
+earlier full-size run (378,363 cells, 96 macros, +599.5 ps) had the bin table in flops and was made before the other
+three changes.
+
+The ``NEN_CFG_SMALL`` column was measured on the sources in which the unit takes its sizes from ``CFG``, before the bin
+table moved into a RAM. Its worst setup path is the input to output path through the capture start logic.
 
 Cells of one lane
 -----------------
@@ -502,7 +507,7 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
      - 6,553
    * - ``nen_acq``
      - as its sub-units, listed in the acquisition table below
-     - 378,363 at full size, 299,852 at ``NEN_CFG_SMALL``
+     - 367,940 at full size, 299,852 at ``NEN_CFG_SMALL``
 
 The lane's code generator is laid out as ``nen_code``. The lane's two output FIFOs (``u_dumps`` and ``u_latches``,
 about 17,700 cells) sit in the lane's own logic and belong to neither sub-unit, so they are not laid out. The only
@@ -531,8 +536,8 @@ its falling-edge input stage, which has since moved into the RAM wrappers.
 
 The acquisition unit takes its transform size and its snapshot from ``CFG`` (acquisition chapter, section Sizes), so
 at ``NEN_CFG_SMALL`` both transforms have 10 stages instead of 13 and the snapshot, code spectrum and sum RAMs an
-eighth of their words. The whole unit then synthesizes to 299,852 cells against 378,363 at full size (table above),
-and its macros fall from 96 to 32. What remains is mostly logic that does not scale with the transform size: the
+eighth of their words. The whole unit then synthesizes to 299,852 cells against 367,940 at full size (table above),
+and its macros fall from 98 to 32. What remains is mostly logic that does not scale with the transform size: the
 twiddle multipliers (four in each 1,024-point engine against six at 8,192 points, each with four 24 x 16 products
 split into 12 x 16 halves), the peak search with its 64-entry bin table, and the short delay lines and pipeline
 registers held in flops. The unit
