@@ -811,5 +811,4 @@ The four disagreements (trials 161, 239, 435 and 496) all lie where the float ra
 below and once above.
 
 The synthesis chapter holds the figures of ``make synth SYNTH_BLOCKS=nen_acq``, at full size and with
-``CFG=NEN_CFG_SMALL`` (299,852 cells against 367,940). The full-size run was made on the current RTL, and the reduced
-one before the bin table moved into a RAM.
+``CFG=NEN_CFG_SMALL`` (268,814 cells against 367,940), both on the current RTL.

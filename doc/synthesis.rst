@@ -318,40 +318,38 @@ since its row was measured, and the full-design figures include the newer lane.
      - ``NEN_CFG_SMALL``
    * - cells
      - 367,940, of which 47,014 flops
-     - 299,852, of which 41,637 flops
+     - 268,814, of which 37,850 flops
    * - macros
      - 98 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
        8 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
-     - 32 (2 ``fakeram7_256x256``, 8 ``fakeram_256x64``, 6 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``,
+     - 34 (2 ``fakeram7_256x256``, 8 ``fakeram_256x64``, 6 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``,
        10 ``fakeregfile_32x46``)
    * - area
      - 132,072 um2
-     - 55,805 um2
+     - 52,500 um2
    * - ``clk_i`` setup, WC
      - 486.8
-     - 471.0
+     - 354.0
    * - ``clk_i`` hold, BC
      - 30.8
-     - -1.9 (fakeram data input of the coherent sum RAM, as above)
+     - 30.8
    * - run time
      - 16 min at ``NUM_CORES=1`` (938 s in the flow, peak 1.6 GB)
-     - 22 min at ``NUM_CORES=1``
+     - 10 min at ``NUM_CORES=1`` (611 s in the flow, peak 1.2 GB)
 
 Most of the cells are the two FFT engines (about 110,000 generic cells each in a Yosys estimate), whose six
 twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table.
 
-The full-size column was measured on the current sources, with the replica scaled ahead of the forward transform,
-the sizes taken from ``CFG``, the replica period check and the bin table in its RAM. The worst setup path runs in half
-a period from the input register of the spectrum store into the falling-edge write-data stage of the code spectrum
-RAM, through the saturation of the code spectrum. Yosys merged that register (``code_re_q``) with the identical
-input register of the products (``w_re_q``), so it drives both and reaches the stage through a chain of twelve
-buffers. The next path (+514.3 ps) runs from ``published_block_i`` to the ring request address, from input to output
-through the capture start logic, which the top level drives from the band's registered ``published_block_o``. The
-earlier full-size run (378,363 cells, 96 macros, +599.5 ps) had the bin table in flops and was made before the other
-three changes.
-
-The ``NEN_CFG_SMALL`` column was measured on the sources in which the unit takes its sizes from ``CFG``, before the bin
-table moved into a RAM. Its worst setup path is the input to output path through the capture start logic.
+Both columns were measured on the current sources, with the replica scaled ahead of the forward transform, the sizes
+taken from ``CFG``, the replica period check and the bin table in its RAM. At full size the worst setup path runs in
+half a period from the input register of the spectrum store into the falling-edge write-data stage of the code
+spectrum RAM, through the saturation of the code spectrum. Yosys merged that register (``code_re_q``) with the
+identical input register of the products (``w_re_q``), so it drives both and reaches the stage through a chain of
+twelve buffers. The next path (+514.3 ps) runs from ``published_block_i`` to the ring request address, from input to
+output through the capture start logic, which the top level drives from the band's registered ``published_block_o``.
+The earlier full-size run (378,363 cells, 96 macros, +599.5 ps) had the bin table in flops and was made before the
+other three changes. At ``NEN_CFG_SMALL`` the worst setup path is the one from ``published_block_i`` to the ring
+request address. The earlier reduced run, with the bin table in flops, had 299,852 cells and +471.0 ps on that path.
 
 Cells of one lane
 -----------------
@@ -507,7 +505,7 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
      - 6,553
    * - ``nen_acq``
      - as its sub-units, listed in the acquisition table below
-     - 367,940 at full size, 299,852 at ``NEN_CFG_SMALL``
+     - 367,940 at full size, 268,814 at ``NEN_CFG_SMALL``
 
 The lane's code generator is laid out as ``nen_code``. The lane's two output FIFOs (``u_dumps`` and ``u_latches``,
 about 17,700 cells) sit in the lane's own logic and belong to neither sub-unit, so they are not laid out. The only
@@ -536,13 +534,12 @@ its falling-edge input stage, which has since moved into the RAM wrappers.
 
 The acquisition unit takes its transform size and its snapshot from ``CFG`` (acquisition chapter, section Sizes), so
 at ``NEN_CFG_SMALL`` both transforms have 10 stages instead of 13 and the snapshot, code spectrum and sum RAMs an
-eighth of their words. The whole unit then synthesizes to 299,852 cells against 367,940 at full size (table above),
-and its macros fall from 98 to 32. What remains is mostly logic that does not scale with the transform size: the
+eighth of their words. The whole unit then synthesizes to 268,814 cells against 367,940 at full size (table above),
+and its macros fall from 98 to 34. What remains is mostly logic that does not scale with the transform size: the
 twiddle multipliers (four in each 1,024-point engine against six at 8,192 points, each with four 24 x 16 products
-split into 12 x 16 halves), the peak search with its 64-entry bin table, and the short delay lines and pipeline
-registers held in flops. The unit
-is therefore still laid out as its sub-units, each from its own build file ``rtl/<sub-unit>.f`` and with its own
-ports.
+split into 12 x 16 halves) and the short delay lines and pipeline registers held in flops. The forward engine alone
+has 98,690 cells at this size (table below). The unit is therefore still laid out as its sub-units, each from its own
+build file ``rtl/<sub-unit>.f`` and with its own ports.
 
 ``nen_acq_regs``, ``nen_acq_capture``, ``nen_acq_fft``, ``nen_acq_wipe``, ``nen_acq_spec``, ``nen_acq_coh`` and
 ``nen_acq_ncoh`` take ``CFG``, and the others have none. The rows below marked defaults were measured at full size,

@@ -199,7 +199,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | synthesis setup slack at WC before the RAM wrappers' falling-edge stage: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 367,940 cells (98 macros), +486.8 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
-| `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
+| `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 268,814 cells (34 macros), +354.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 65 of the 66 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,435 line points, 99.1% of 1,770 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
@@ -243,7 +243,7 @@ and the two misses are listed under known issues.
 | `nen_dma` | `make pnr BLOCK=nen_dma` (miss) | +231.7 after clock tree synthesis | +26.7 after clock tree synthesis | not routed | Both attempts stopped in global routing. The second had its pins at one track on M4 to M7 and an overflow of 3,573 along the die edge of the record, lane status and dump inputs. Slack is the worst over both corners with placement parasitics. |
 | `nen_regs` | `make pnr BLOCK=nen_regs` | +1,404.0 / +1,769.1 | +60.1 / +37.4 | 0, 0 | |
 | `nen_regs_chan` | `make pnr BLOCK=nen_regs_chan` | +892.5 / +1,655.4 | +53.0 / +36.5 | 0, 0 | Second attempt. |
-| `nen_acq` | as its sub-units | | | | 367,940 cells, 299,852 at `NEN_CFG_SMALL`. |
+| `nen_acq` | as its sub-units | | | | 367,940 cells, 268,814 at `NEN_CFG_SMALL`. |
 | `nen_acq_fft` | as its stage module | | | | 144,169 cells. |
 | `nen_acq_fft_stage` | `make pnr BLOCK=nen_acq_fft_stage` | +1,378.6 / +1,758.3 | +82.5 / +49.5 | 0, 0 | 1,557 cells, 1,686 after the flow. Built at its default parameters (one-word delay, no rotation), which is the first stage of the inverse transform. |
 | `nen_acq_ncoh` | `make pnr BLOCK=nen_acq_ncoh` | +412.2 / +602.7 | +30.9 / +25.0 | 0, 0 | 5,889 cells and 4 macros, 9,499 after the flow. |
@@ -279,7 +279,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), five acquisition sub-units (`nen_acq_wipe`, `nen_acq_record`, `nen_acq_capture`, `nen_acq_regs`, `nen_acq_spec`). `nen_time_entry` now has its own build file (5,156 cells, +1,133.8 ps setup at WC by `make synth SYNTH_BLOCKS=nen_time_entry`) but has not been laid out. The lane's two output FIFOs (about 17,700 cells) have no build file and sit in no laid-out block, because they are one `nen_fifo_sync` at two types (`dump_t`, `epoch_latch_t`), the flow's top-level override sets no type parameter, and a default of either type would change the `rtl/nen_common.f` build. The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and neither gate-level run starts an acquisition job. `make gate` on the committed recipe passed `gate-reset`, and `make gate-track` then passed end to end on the gate scenario (32 dump records bit-exact, 40 min with the build, peak 4.9 GB); the 2 ms 50ms slice on gates was run from a build that an out-of-memory kill had interrupted and that its own make finished.
 - Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
-- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 367,940 cells at full size (`make synth SYNTH_BLOCKS=nen_acq`, on the current sources) to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine is past the 40,000 cells of one layout at both sizes (144,169 cells at full size, 98,690 at `NEN_CFG_SMALL` by `make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`). The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
+- At `NEN_CFG_SMALL` the acquisition unit shrinks only from 367,940 cells at full size (`make synth SYNTH_BLOCKS=nen_acq`) to 268,814 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine is past the 40,000 cells of one layout at both sizes (144,169 cells at full size, 98,690 at `NEN_CFG_SMALL` by `make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`). The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - `make top-acq` and `make top-lock-long` were run from one long build that `make top-acq` made before the bin table moved into its RAM wrapper, the lock runs started with the target's exact arguments on that build rather than through the target. Each top-level long target builds the bench again, because Verilator takes the test's own `tb.f` on its command line as a change, although the build folder is shared.
