@@ -286,13 +286,23 @@ on ``event_i``.
      - 7.8
      - no sample clock
      - no sample clock
+   * - ``nen_time_entry``
+     - 5,156
+     - 0
+     - 746
+     - 1,133.8
+     - 37.2
+     - no sample clock
+     - no sample clock
 
 The rows from ``nen_code`` down were measured on the current sources with
 ``make synth SYNTH_BLOCKS="nen_dump_merge nen_lane_sched nen_code_ram nen_code nen_regs_chan nen_epoch nen_lock"``
 and ``make synth SYNTH_BLOCKS="nen_corr nen_chctx"``. ``nen_corr`` and ``nen_chctx`` are the two halves of a lane,
 built from ``rtl/nen_corr.f`` and ``rtl/nen_chctx.f``.
 ``nen_code_ram`` is the shared code memory (16 ``fakeram_256x64``) with its port arbiter, built from
-``rtl/nen_code_ram.f``. The worst setup path of ``nen_lock`` is the one of the full design, from ``write_valid_q``
+``rtl/nen_code_ram.f``. ``nen_time_entry`` was measured with ``make synth SYNTH_BLOCKS=nen_time_entry`` from its own
+build file ``rtl/nen_time_entry.f``, and its worst setup path runs from the ``sample_i`` port into the first skew stage
+(``high_band0_q``). The worst setup path of ``nen_lock`` is the one of the full design, from ``write_valid_q``
 to bit 208 of the written-back state word.
 
 Every negative hold figure is on the data input of a fakeram macro, whose hold time (50 ps) exceeds the
@@ -307,36 +317,39 @@ since its row was measured, and the full-design figures include the newer lane.
      - full size
      - ``NEN_CFG_SMALL``
    * - cells
-     - 378,363, of which 45,944 flops
-     - 299,852, of which 41,637 flops
+     - 367,940, of which 47,014 flops
+     - 268,814, of which 37,850 flops
    * - macros
-     - 96 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
-       6 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
-     - 32 (2 ``fakeram7_256x256``, 8 ``fakeram_256x64``, 6 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``,
+     - 98 (8 ``fakeram7_256x256``, 62 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 6 ``fakeregfile_128x64``,
+       8 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
+     - 34 (2 ``fakeram7_256x256``, 8 ``fakeram_256x64``, 6 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``,
        10 ``fakeregfile_32x46``)
    * - area
-     - 132,150 um2
-     - 55,805 um2
+     - 132,072 um2
+     - 52,500 um2
    * - ``clk_i`` setup, WC
-     - 599.5
-     - 471.0
+     - 486.8
+     - 354.0
    * - ``clk_i`` hold, BC
-     - -1.9 (fakeram data input of an FFT delay line, as above)
-     - -1.9 (fakeram data input of the coherent sum RAM, as above)
+     - 30.8
+     - 30.8
    * - run time
-     - 73 min
-     - 22 min at ``NUM_CORES=1``
+     - 16 min at ``NUM_CORES=1`` (938 s in the flow, peak 1.6 GB)
+     - 10 min at ``NUM_CORES=1`` (611 s in the flow, peak 1.2 GB)
 
 Most of the cells are the two FFT engines (about 110,000 generic cells each in a Yosys estimate), whose six
-twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table. The worst setup
-path runs from ``published_block_i`` to the ring request address, a path from input to output through the capture
-start logic, which the top level drives from the band's registered ``published_block_o``.
+twiddle multipliers each are pipelined over five stages and carry their own copy of the twiddle table.
 
-The full-size figures were measured before the replica was scaled ahead of the forward transform (see the
-acquisition chapter). That change removed the code-spectrum shifter and added a 16-bit register and a negation in the
-replica path, and the unit has not been synthesized again at full size since. The ``NEN_CFG_SMALL`` column was
-measured on the sources in which the unit takes its sizes from ``CFG``. Its worst setup path is the same input to
-output path through the capture start logic.
+Both columns were measured on the current sources, with the replica scaled ahead of the forward transform, the sizes
+taken from ``CFG``, the replica period check and the bin table in its RAM. At full size the worst setup path runs in
+half a period from the input register of the spectrum store into the falling-edge write-data stage of the code
+spectrum RAM, through the saturation of the code spectrum. Yosys merged that register (``code_re_q``) with the
+identical input register of the products (``w_re_q``), so it drives both and reaches the stage through a chain of
+twelve buffers. The next path (+514.3 ps) runs from ``published_block_i`` to the ring request address, from input to
+output through the capture start logic, which the top level drives from the band's registered ``published_block_o``.
+The earlier full-size run (378,363 cells, 96 macros, +599.5 ps) had the bin table in flops and was made before the
+other three changes. At ``NEN_CFG_SMALL`` the worst setup path is the one from ``published_block_i`` to the ring
+request address. The earlier reduced run, with the bin table in flops, had 299,852 cells and +471.0 ps on that path.
 
 Cells of one lane
 -----------------
@@ -431,6 +444,9 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
    * - ``nen_code_ram``
      - whole, the shared code memory with its 16 macros
      - 3,487
+   * - ``nen_time_entry``
+     - whole (``rtl/nen_time_entry.f``)
+     - 5,156
    * - ``nen_code``
      - whole
      - 5,986
@@ -489,14 +505,21 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
      - 6,553
    * - ``nen_acq``
      - as its sub-units, listed in the acquisition table below
-     - 378,363 at full size, 299,852 at ``NEN_CFG_SMALL``
+     - 367,940 at full size, 268,814 at ``NEN_CFG_SMALL``
 
 The lane's code generator is laid out as ``nen_code``. The lane's two output FIFOs (``u_dumps`` and ``u_latches``,
 about 17,700 cells) sit in the lane's own logic and belong to neither sub-unit, so they are not laid out. The only
 build file that holds them at their real widths is ``rtl/nen_lane.f``, the whole lane, which stays past 40,000 cells
-at ``NEN_CFG_SMALL`` (its sub-units alone add up to about 80,000). ``rtl/nen_common.f`` does name ``nen_fifo_sync``
-as a top, but the flow passes no parameter other than ``CFG``, so it would lay out the FIFO's default of four 32-bit
-words instead of the 544-bit dump records.
+at ``NEN_CFG_SMALL`` (its sub-units alone add up to about 80,000). Both are ``nen_fifo_sync`` of four entries, at
+two different types (``dump_t`` and ``epoch_latch_t``), and no build file of that module can hold them:
+
+* The flow's top-level override (slang's ``-G``, fed from ``VERILOG_TOP_PARAMS``) sets value parameters only. With
+  ``-G data_t=nen_pkg::dump_t`` both slang and Yosys's ``read_slang`` kept the 32-bit default without a message.
+* Defaults can match one of the two instances at most, and ``rtl/nen_common.f`` lints and elaborates the FIFO at its
+  defaults, without ``nen_pkg``. A default of ``dump_t`` would change that build.
+
+A lane sub-unit that holds the two FIFOs and takes ``CFG``, like ``nen_corr`` and ``nen_chctx``, would give them a
+build file of their own. It has not been made.
 
 The lock unit is laid out as its four sub-units, each from a build file that names it as top. The core instantiates
 the front and post stages, so those two are laid out alone and again inside the core. The cell counts of the table
@@ -511,18 +534,17 @@ its falling-edge input stage, which has since moved into the RAM wrappers.
 
 The acquisition unit takes its transform size and its snapshot from ``CFG`` (acquisition chapter, section Sizes), so
 at ``NEN_CFG_SMALL`` both transforms have 10 stages instead of 13 and the snapshot, code spectrum and sum RAMs an
-eighth of their words. The whole unit then synthesizes to 299,852 cells against 378,363 at full size (table above),
-and its macros fall from 96 to 32. What remains is mostly logic that does not scale with the transform size: the
+eighth of their words. The whole unit then synthesizes to 268,814 cells against 367,940 at full size (table above),
+and its macros fall from 98 to 34. What remains is mostly logic that does not scale with the transform size: the
 twiddle multipliers (four in each 1,024-point engine against six at 8,192 points, each with four 24 x 16 products
-split into 12 x 16 halves), the peak search with its 64-entry bin table, and the short delay lines and pipeline
-registers held in flops. The unit
-is therefore still laid out as its sub-units, each from its own build file ``rtl/<sub-unit>.f`` and with its own
-ports.
+split into 12 x 16 halves) and the short delay lines and pipeline registers held in flops. The forward engine alone
+has 98,690 cells at this size (table below). The unit is therefore still laid out as its sub-units, each from its own
+build file ``rtl/<sub-unit>.f`` and with its own ports.
 
 ``nen_acq_regs``, ``nen_acq_capture``, ``nen_acq_fft``, ``nen_acq_wipe``, ``nen_acq_spec``, ``nen_acq_coh`` and
 ``nen_acq_ncoh`` take ``CFG``, and the others have none. The rows below marked defaults were measured at full size,
-before the FFT engine, the wipe, the spectrum store and the two sums took ``CFG``, and none of them has been
-synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow corner with ideal clocks.
+before the FFT engine, the wipe, the spectrum store and the two sums took ``CFG``. Of these five only the FFT engine
+has been synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow corner with ideal clocks.
 
 .. list-table:: Acquisition sub-units
    :header-rows: 1
@@ -569,6 +591,13 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
      - 21 ``fakeram_256x64``, 3 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``, 5 ``fakeregfile_32x46``
      - 965.4
      - ``make synth SYNTH_BLOCKS=nen_acq_fft``
+   * - ``nen_acq_fft``
+     - forward transform, 1,024 points
+     - ``NEN_CFG_SMALL``
+     - 98,690, of which 12,658 flops
+     - 3 ``fakeregfile_128x64``, 3 ``fakeregfile_64x64``, 5 ``fakeregfile_32x46``
+     - 999.9
+     - ``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL``
    * - ``nen_acq_spec``
      - code spectrum RAM, product with each data spectrum
      - defaults
@@ -612,10 +641,10 @@ synthesized on its own at ``NEN_CFG_SMALL``. Setup slack is in ps, at the slow c
      - 1,430.6
      - ``make synth SYNTH_BLOCKS=nen_acq_fft_stage``
 
-The FFT engine is the only sub-unit past the 40,000 cells of one layout at full size. It takes ``CFG``, so
-``make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`` builds the 1,024-point engine from ``rtl/nen_acq_fft.f``.
-That run has not been made, so whether the reduced engine fits one layout is open. The FFT engine took 17 minutes
-to synthesize on one core, every other sub-unit less than three.
+The FFT engine is the only sub-unit past the 40,000 cells of one layout. At ``NEN_CFG_SMALL`` its 1,024-point form
+still has 98,690 cells, because its four twiddle multipliers and the 24-bit rails keep their widths (see above), so
+the reduced engine does not fit one layout either. On one core the full-size engine took 17 minutes to synthesize
+and the reduced one 215 s, every other sub-unit less than three minutes.
 
 The peak search holds its 64-entry bin table (103 bits an entry) in two ``fakeregfile_64x64`` behind
 ``nen_ram_1r1w``, and 1,106 flops remain. Its worst setup path runs from the ``read_i`` port into the wrapper's
@@ -1248,7 +1277,8 @@ Runs not made:
   ended with the job that ran it, after 2,170 violations in its second iteration, with no fault of the block. A run
   of the same sources from the start reached the same figures up to global routing and was in the second iteration
   of detailed routing (2,033 violations) when the machine time ran out, so the block has no routed figure.
-* ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
+* ``make synth`` of the RAM holders among the acquisition sub-units (``nen_acq_wipe``, ``nen_acq_spec``,
+  ``nen_acq_coh``, ``nen_acq_ncoh``) at ``NEN_CFG_SMALL``.
 * Both gate-level runs on the sources with the acquisition registers' replica check. ``make gate-track`` in its
   current form (Verilator, then make) passed end to end on the gate scenario on the same netlist, with 32 dump records
   bit-exact (40 min with the build, peak 4.9 GB).
