@@ -34,6 +34,7 @@ rtl/lane/nen_chctx_wb.sv
 rtl/lane/nen_chctx_arb.sv
 rtl/lane/nen_chctx_report.sv
 rtl/lane/nen_chctx.sv
+rtl/lane/nen_lane_out.sv
 rtl/lane/nen_lane.sv
 rtl/lane/nen_lane_sched.sv
 rtl/lane/nen_dump_merge.sv

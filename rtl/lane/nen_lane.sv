@@ -47,9 +47,6 @@ module nen_lane
     input  code_ram_rsp_t  code_ram_rsp_i
 );
 
-  localparam int unsigned DumpDepth = CFG.lane_dump_depth;
-  localparam int unsigned LatchDepth = 4;
-
   // CONTEXT CONTROL
   logic           pass_valid;
   logic           pass_ready;
@@ -173,43 +170,27 @@ module nen_lane
       .stop_ctx_o   (stop_ctx)
   );
 
-  // DUMP FIFO
-  nen_fifo_sync #(
-      .data_t(dump_t),
-      .DEPTH (DumpDepth)
-  ) u_dumps (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (dump_push),
-      .in_ready_o (dump_in_ready),
-      .in_data_i  (dump_entry),
-      .out_valid_o(dump_valid_o),
-      .out_ready_i(dump_ready_i),
-      .out_data_o (dump_o),
-      /* verilator lint_off PINCONNECTEMPTY */  // the full flag alone holds the datapath
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // LATCH FIFO
+  // OUTPUT FIFOS
   // Latches from the datapath go first, absent entries fill the other cycles.
   assign absent_ready = latch_in_ready && !latch_push;
 
-  nen_fifo_sync #(
-      .data_t(epoch_latch_t),
-      .DEPTH (LatchDepth)
-  ) u_latches (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (latch_push || absent_valid),
-      .in_ready_o (latch_in_ready),
-      .in_data_i  (latch_push ? latch_entry : absent),
-      .out_valid_o(latch_valid_o),
-      .out_ready_i(latch_ready_i),
-      .out_data_o (latch_o),
-      /* verilator lint_off PINCONNECTEMPTY */  // the full flag alone holds the datapath
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  nen_lane_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .dump_push_i  (dump_push),
+      .dump_room_o  (dump_in_ready),
+      .dump_i       (dump_entry),
+      .dump_valid_o (dump_valid_o),
+      .dump_ready_i (dump_ready_i),
+      .dump_o       (dump_o),
+      .latch_push_i (latch_push || absent_valid),
+      .latch_room_o (latch_in_ready),
+      .latch_i      (latch_push ? latch_entry : absent),
+      .latch_valid_o(latch_valid_o),
+      .latch_ready_i(latch_ready_i),
+      .latch_o      (latch_o)
   );
 
   // ASSERTIONS
