@@ -325,8 +325,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - ``lane`` (the 24-cycle late guard, unchanged check count) and ``lane_unit`` (3,591 cycles per block period,
        start waits of 15 and 43 cycles against 97 and 211, all unchanged), the assertions ``LateCheckCurrent`` and
        ``CommandChecksCurrent``, ``make synth SYNTH_BLOCKS=nen_chctx`` (+267.8 ps, from +192.8 ps) and ``make synth``
-       of the full design (+107.0 ps, from -4.4 ps, on the sources before the acquisition bin table moved into a
-       RAM).
+       of the full design (+107.0 ps, from -4.4 ps, and +60.7 ps on the sources of this release with the acquisition
+       bin table in its RAM).
    * - A16
      - medium
      - A full-mode acquisition job whose replica covered more than one code period (C/A at 2,048 points per period

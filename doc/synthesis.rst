@@ -112,16 +112,16 @@ path of the clock, in picoseconds.
    * - figure
      - value
    * - cells
-     - 1,491,063
+     - 1,455,847
    * - macros
-     - 156 (19 ``fakeram7_256x256``, 78 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 25 ``fakeregfile_128x64``,
-       20 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
+     - 158 (19 ``fakeram7_256x256``, 78 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 25 ``fakeregfile_128x64``,
+       22 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
    * - flops
-     - 232,831
+     - 226,334
    * - area
-     - 338,234 um2
+     - 333,882 um2
    * - ``clk_i`` setup, WC
-     - 107.0
+     - 60.7
    * - ``clk_i`` hold, BC
      - 28.3
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` setup, WC
@@ -129,11 +129,16 @@ path of the clock, in picoseconds.
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` hold, BC
      - 30.8 each
    * - run time with ``NUM_CORES=2`` on a shared machine
-     - 73 min (4,357 s in the flow, peak memory 6.0 GB)
+     - 78 min (4,405 s in the flow, peak memory 5.6 GB)
 
-The run took every unit on the sources with the registered late check of the context control and the acquisition
-job check for a replica longer than one code period, before the acquisition bin table moved into a RAM. A run on the
-sources with the late check alone gave +61.1 ps with 1,489,327 cells. Before the late check was registered the full design missed by 4.4 ps
+The run took the RTL of this release with the acquisition bin table in its RAM wrapper, before the lane's output
+FIFOs moved into their own sub-unit (``nen_lane_out``, the same logic under one more level of hierarchy, which
+synthesis flattens). The worst path runs in half a period from a lane's context update register
+(``u_chctx.update_q``) into the write-data stage of its context RAM (``u_chctx.u_arb.u_ram.g_macro.ram_wdata_q``).
+The bin table took 6,592 flops and a 64-way read multiplexer out of the peak search, which is most of the 35,216
+cells fewer than the run before it. That run, on the sources with the registered late check of the context control
+and the acquisition job check for a replica longer than one code period, had 1,491,063 cells, 156 macros and +107.0
+ps. A run on the sources with the late check alone gave +61.1 ps with 1,489,327 cells. Before the late check was registered the full design missed by 4.4 ps
 (1,486,001 cells). Before the RAM wrappers' falling-edge stage it had 1,477,002 cells and +81.4 ps, with its worst path
 inside the lock unit, from ``write_valid_q`` through the forwarding compare into ``u_lock.u_core.write_result_q``.
 Before the acquisition, lock and epoch units were wired in, the full design was 807,179 cells with 43 macros and
@@ -1108,7 +1113,8 @@ the command against the context's cursor and the arbiter into the address stage 
 arbiter's multiplexers gave ``nen_chctx`` alone +286.1 ps but the full design -95.7 ps, so that change was taken back.
 The late, channel and range checks of a command are now registered a cycle ahead (lane chapter, section Late commands),
 which adds no cycle at the lane's ports. ``nen_chctx`` alone went from +192.8 ps to +267.8 ps (47,464 cells, worst
-path from ``epoch_valid_i`` into the address stage), and the full design meets setup at +107.0 ps.
+path from ``epoch_valid_i`` into the address stage), and the full design met setup at +107.0 ps. On the
+sources of this release it meets setup at +60.7 ps (Results).
 
 ASAP7 has falling-edge flops only without a reset (``DFFLQ``), so the enables, which are reset, run on the rising
 edge of the clock inverted by ``nen_clk_inv``. Addresses and write data need no reset and sit on the falling edge of

@@ -309,7 +309,7 @@ runs the checks. A figure from a run on earlier sources says which change it pre
    * - Core at 384 MHz on ASAP7, no negative setup or hold slack at the slow and fast corners
      - ``make pnr BLOCK=<unit>`` for each unit laid out (the README's table of layouts)
      - ``make synth`` on the full design (setup at WC only)
-     - +107.0 ps setup at WC on 1,491,063 cells (``make synth``)
+     - +60.7 ps setup at WC on 1,455,847 cells (``make synth``)
    * - Corner case: NCO command mid-block
      - ``lane``, ``lane_unit``
      - ``top_cmds``

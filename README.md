@@ -197,7 +197,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | accumulators after 20 ms of full-scale input at +100 ppm, every tap at 80 per sample | 76,807,680 on 24 of 24 taps in both signs, no wrap | no overflow of the 32-bit accumulators | `make test T=lane` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis, before the acquisition bin table moved into a RAM: cells, setup slack at WC | 1,491,063 cells (156 macros, 232,831 flops), +107.0 ps | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis: cells, setup slack at WC | 1,455,847 cells (158 macros, 226,334 flops), +60.7 ps (78 min, peak 5.6 GB) | no negative slack at 2.604 ns | `make synth` |
 | synthesis setup slack at WC before the RAM wrappers' falling-edge stage: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 367,940 cells (98 macros), +486.8 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
@@ -257,7 +257,7 @@ and the two misses are listed under known issues.
 | `nen_acq_regs` | not routed | | | | 10,687 cells at `NEN_CFG_SMALL`. Not run (machine time). |
 | `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
 | `nen_acq_peak` | `make pnr BLOCK=nen_acq_peak` | +738.7 / +753.8 | +55.7 / +30.4 | 0, 0 | 5,462 cells and 2 macros, 6,548 after the flow, die 3,709 um2 at 43%. Worst setup from `read_bin_i` into the bin table's falling-edge address stage, in half a period. |
-| `nen_top` | not routed | | | | 1,491,063 cells, too large for one layout. `make synth` gives +107.0 ps setup at WC. |
+| `nen_top` | not routed | | | | 1,455,847 cells, too large for one layout. `make synth` gives +60.7 ps setup at WC. |
 
 ## Known issues
 
