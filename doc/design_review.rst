@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A18. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A19. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -368,3 +368,19 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - ``dv_model_selftest`` (five 3- to 5-chip cases against the chip sequence counted from the start period, the
        three 3-chip cases failing on the old model) and ``lane`` (3-, 4- and 5-chip codes on twelve contexts, 1,085
        dumps bit-exact, failing at the first short-code dump with the old model).
+   * - A19
+     - medium
+     - Three unit ports reached a RAM wrapper's falling-edge stage within the cycle, with half a period and no
+       half-cycle limit in any chapter: ``locked_i`` of the epoch gatherer through the channel multiplexer into the
+       entry RAM's write data, the status pop of the command queue into the status FIFO's read enable, and the W
+       ready of ``axi_rsp_i`` into the staging RAM's read enables, which at the top level comes straight from the
+       block's AXI port. The epoch, command queue and record ring benches, driving their inputs at the falling edge,
+       stopped on ``StageFollowsData`` and ``StageFollowsEnables`` in their ``_macros`` builds.
+     - The gatherer writes a matched entry from a register one cycle later, with the lock bit still taken in the
+       match cycle. The status FIFO and the staging RAM read their head word in every cycle a read could be taken,
+       with the enable from registers, and only a read taken with the pop or the W ready moves the pointers. No
+       cycle is added at any port.
+     - ``epoch_unit``, ``dma_cmdq``, ``dma_rings`` and their ``_macros`` builds with the inputs driven at the falling
+       edge again (the epoch bench with the check counts of the epoch chapter), ``regs_system``, the assertions
+       ``WriteFollowsMatch``, ``WriteAheadOfWriter``, ``ReadEnableCurrent``, ``SkidWithReadBound`` and
+       ``StageReadEnabled``, and ``make synth SYNTH_BLOCKS="nen_epoch nen_dma"`` (synthesis chapter).

@@ -125,6 +125,11 @@ staging area has one RAM bank per beat, so a whole record is written in one cycl
 behind a two-entry skid buffer, which keeps the W channel at full rate. ``b_ready`` is high in every cycle after
 reset.
 
+The staging RAM reads the head beat of the oldest queued burst in every cycle, and the read is taken only when the
+skid buffer will have room for it, as judged with the W ready of ``axi_rsp_i``. Only a taken read moves the beat and
+record counters. The read enables therefore come from registers, and the W ready reaches no RAM wrapper. The skid
+buffer and the read in flight never hold more than two beats, so every cycle with a burst queued can take a read.
+
 Responses of one ring return in order because the ring's bursts share an ID. An OKAY or EXOKAY response publishes the
 burst: the write pointer advances past its records and ``ring_status_o.written`` pulses. Responses of different rings
 may return in any order.
@@ -167,6 +172,11 @@ count of a channel falls when the lane returns an outcome for it on ``lane_statu
 Outcomes from the lanes (applied, late, stopped) pass through unchanged, in the order each lane returns them.
 Rejections at push and flushed outcomes enter first when they meet lane outcomes in one cycle, and the lanes share the
 rest round-robin. Flushed outcomes of one channel keep push order, and a rejection at push appears at once.
+
+The status FIFO keeps its entries in a one-read one-write RAM behind an output register. The RAM reads the head entry
+in every cycle in which it holds an entry and no read is in flight, and the read is taken only when the output register is free or
+``cmd_status_pop_i`` empties it. The read enable is a register, so the pop reaches no RAM wrapper, and the FIFO's
+timing at its ports is the same as with a read issued on the pop.
 
 Flushes
 ~~~~~~~

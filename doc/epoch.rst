@@ -25,7 +25,7 @@ when, in cycle n, a buffer was busy with an epoch other than the one that ``epoc
 
 Entries are taken one per cycle, round-robin among the lanes, so a lane with an entry waiting is passed over at most
 five times. A lane's latch FIFO of four entries holds its datapath while full, so the twelve entries of an epoch can
-hold a lane for at most about 72 cycles when all six lanes send at once, once per epoch of at least 1 ms. An entry is written into buffer p in the cycle after it is taken when all of these hold:
+hold a lane for at most about 72 cycles when all six lanes send at once, once per epoch of at least 1 ms. An entry matches buffer p in the cycle after it is taken when all of these hold:
 
 * buffer p is open (it holds an epoch whose record set has not started);
 * the entry's epoch number equals the buffer's, and its index equals the buffer's index of the entry's band
@@ -35,8 +35,14 @@ hold a lane for at most about 72 cycles when all six lanes send at once, once pe
 
 Any other entry is taken and dropped, which is what happens to the entries of a dropped epoch and to late entries of
 a band that was reported absent. With the entry, the gatherer stores ``locked_i`` of the channel as it stands in the
-write cycle. It also counts the present latches and those with a gap, overflow or overrun, and ORs their damage
+match cycle. It also counts the present latches and those with a gap, overflow or overrun, and ORs their damage
 flags.
+
+The matched entry and its lock bit are held in a register and written into the buffer's RAM in the next cycle, so
+every input of the RAM wrapper comes from a register (synthesis chapter, section on the RAM wrapper stage). The
+channel counts as received from the match on, so a second entry of the channel in the next cycle is dropped and the
+epoch can complete then. The record writer reads its first latch two cycles after it starts, which is after the last
+write, so the RAM write adds no cycle at the ports.
 
 An epoch is complete when every channel has an entry or belongs to a band reported absent, or when it was cut short.
 Record sets leave in the order the epochs were opened, so a complete newer epoch waits for the older one. The record

@@ -135,7 +135,7 @@ Faults
    "m005","dma","rtl/dma/nen_dma_cmdq.sv","517","nonempty_q[chan_q] <= (entry_q.head != entry_q.tail);","nonempty_q[chan_q] <= (entry_q.head == entry_q.tail);","dma_cmdq"
    "m006","dma","rtl/dma/nen_dma_cmdq.sv","618","slots_q[c] <= '0;","slots_q[c] <= '1;","dma_cmdq"
    "m007","dma","rtl/dma/nen_dma_rings.sv","295","cand_len_q[r]      <= '0;","cand_len_q[r]      <= '1;","dma_rings"
-   "m008","dma","rtl/dma/nen_dma_rings.sv","590","wr_ptr_q[r] <= (wr_ptr_q[r] + publish_bytes) & mask[r];","wr_ptr_q[r] <= (wr_ptr_q[r - 1] + publish_bytes) & mask[r];","dma_rings"
+   "m008","dma","rtl/dma/nen_dma_rings.sv","594","wr_ptr_q[r] <= (wr_ptr_q[r] + publish_bytes) & mask[r];","wr_ptr_q[r] <= (wr_ptr_q[r - 1] + publish_bytes) & mask[r];","dma_rings"
    "m009","fe","rtl/fe/nen_fe_dc.sv","39","blank_hold_q      <= '0;","blank_hold_q      <= '1;","fe_dsp"
    "m010","fe","rtl/fe/nen_fe_notch.sv","91","end else if (in_valid_i && in_token_i.cfg_load) begin","end else if (in_valid_i || in_token_i.cfg_load) begin","fe_dsp"
    "m011","fe","rtl/fe/nen_fe_notch.sv","285","if (stage_q[5] && process_q[5]) pending_q[1] <= increment;","if (stage_q[5] || process_q[5]) pending_q[1] <= increment;","fe_dsp"
@@ -164,5 +164,5 @@ Faults
    "m034","acq","rtl/acq/nen_acq_replica.sv","213","assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? '0 : chips_q[chip_index_q[$clog2(","acq_search"
    "m035","lock","rtl/lock/nen_lock_core.sv","116","assign hit_write = write_valid_q && (write_channel_q == term.channel);","assign hit_write = write_valid_q || (write_channel_q == term.channel);","lock_unit"
    "m036","lock","rtl/lock/nen_lock_update.sv","162","state_o.bits = '0;","state_o.bits = '1;","lock_unit"
-   "m037","epoch","rtl/epoch/nen_epoch.sv","257","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
-   "m038","epoch","rtl/epoch/nen_epoch.sv","364","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
+   "m037","epoch","rtl/epoch/nen_epoch.sv","276","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
+   "m038","epoch","rtl/epoch/nen_epoch.sv","383","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"

@@ -1011,11 +1011,14 @@ period after the registers in front of the wrapper and half a period before the 
 The behavioral arrays of simulation have no stage. Only testbenches that define ``NEN_ASAP7_MACROS`` run it
 (``common_ram_asap7`` for every macro shape of both wrappers, ``acq_fft``, and the ``_macros`` builds of ten unit
 benches in the test plan), and the wrapper asserts at every rising edge that the stage holds the wrapper's inputs,
-so an input that changes after the falling edge fails the run. The benches of the epoch gatherer, the command queue and the record rings drive their inputs just after the
-rising edge, because a port of each unit reaches a wrapper within the cycle (``locked_i``, ``cmd_status_pop_i`` and
-the W ready of ``axi_rsp_i``). The other unit benches drive their inputs at the falling edge. The table gives the
-cost of the half period on the units with macros (``make synth SYNTH_BLOCKS=<unit>`` on the current sources, setup
-slack in ps at WC with ideal clocks). The unit builds table above predates the wrapper stage.
+so an input that changes after the falling edge fails the run. Every unit bench drives its inputs at the falling
+edge, so a port that reaches a wrapper within the cycle fails a stage assertion. Three such ports were found this way
+(design review A19). ``locked_i`` of the epoch gatherer now reaches its entry RAM through a write register, and
+``cmd_status_pop_i`` and the W ready of ``axi_rsp_i`` now only decide whether a read that the RAM makes anyway is
+taken (epoch and DMA chapters). The table gives the cost of the half period on the units with macros (``make synth
+SYNTH_BLOCKS=<unit>``, setup slack in ps at WC with ideal clocks). The ``nen_epoch`` and ``nen_dma`` rows were
+measured after that change, the others before it on sources that it does not touch. The unit builds table above
+predates the wrapper stage.
 
 .. list-table:: Setup with the wrapper stage
    :header-rows: 1
@@ -1027,15 +1030,16 @@ slack in ps at WC with ideal clocks). The unit builds table above predates the w
      - 701.3
      - ``write_q`` through the address multiplexer into the stage (``u_ram.g_macro.ram_addr_q``)
    * - ``nen_epoch``
-     - 435.0
-     - the input ``locked_i`` through the channel multiplexer into the stage's write data
+     - 507.2
+     - the oldest-buffer pointer ``oldest_q`` through the record writer's read request into the stage's request flag
+       (435.0 before the entry write register, from ``locked_i``)
    * - ``nen_loop``
      - 470.2
      - the frame phase ``phase_q`` through the access select into the stage's write data
    * - ``nen_dma``
-     - 386.4
+     - 441.3
      - the channel register ``chan_q`` of the command store through the list flags into the read enable of its
-       command RAM's stage
+       command RAM's stage (386.4 before the status FIFO and staging RAM read enables came from registers)
    * - ``nen_lock``
      - 537.2
      - the input ``rec_ready_i`` into the write enable of the record queue's stage

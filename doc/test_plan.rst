@@ -402,7 +402,8 @@ Unit tests
        ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``
      - The bench without the suffix, built with ``NEN_ASAP7_MACROS`` on the macro models, so the RAM wrappers'
        falling-edge stage and its assertions see the unit's own traffic. Each prints the same check counts as its
-       behavioural build.
+       behavioural build. The benches drive their inputs at the falling edge, so a port that reaches a wrapper
+       within the cycle fails a stage assertion.
    * - ``fe_cdc``
      - Sample clock at +100, -100 and +37 ppm against the core with gaps, about 90,000 samples, every index once and in order.
    * - ``fe_dsp``

@@ -29,6 +29,7 @@ module nen_dma_fifo #(
   logic bypass_q;
   data_t bypass_data_q;
   logic read_q;
+  logic read_enable_q;
   logic out_valid_q;
   data_t out_q;
   data_t ram_rdata;
@@ -40,8 +41,20 @@ module nen_dma_fifo #(
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_q && out_ready_i;
 
-  // one read in flight, issued when the output register is free by the time it returns
-  assign read = (wr_ptr_q != rd_ptr_q) && !read_q && (!out_valid_q || pop);
+  // one read in flight, taken when the output register is free by the time it returns
+  assign read = read_enable_q && (!out_valid_q || pop);
+
+  // READ ENABLE
+  // The RAM reads the head word in every cycle a read could be taken, whether or not the output
+  // register is freed, so its enable comes from a register and not from out_ready_i. Only a taken
+  // read moves the read pointer and loads the output register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_enable_q <= 1'b0;
+    end else begin
+      read_enable_q <= !read && ((wr_ptr_q != rd_ptr_q) || push);
+    end
+  end
 
   // INPUT REGISTER
   // A push reaches the RAM one cycle later from a register, because the RAM wrapper loads its
@@ -82,7 +95,7 @@ module nen_dma_fifo #(
       .we_i   (write_q),
       .waddr_i(write_addr_q),
       .wdata_i(write_data_q),
-      .re_i   (read),
+      .re_i   (read_enable_q),
       .raddr_i(rd_ptr_q[AddrWidth-1:0]),
       .rdata_o(ram_rdata)
   );
@@ -145,6 +158,10 @@ module nen_dma_fifo #(
   InputRegisterPending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       PtrWidth'(wr_ptr_q - written_ptr_q) == PtrWidth'(write_q));
+
+  ReadEnableCurrent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_enable_q == ((wr_ptr_q != rd_ptr_q) && !read_q));
 
   OutputHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -429,8 +429,12 @@ module nen_dma_rings
   assign free_ring = wq_head.ring;
   assign stage_raddr = {wq_head.ring, SlotWidth'(wq_head.slot + SlotWidth'(record_q))};
 
+  // The staging RAM reads the head beat in every cycle a burst is queued, whether or not the skid
+  // buffer takes it, so its read enables come from registers and not from the W ready of
+  // axi_rsp_i. Only a taken read moves the beat and record counters. The skid buffer and the
+  // read in flight never hold more than two beats, so every queued cycle could take a read.
   for (genvar b = 0; b < RecordBeats; b++) begin : g_bank_read
-    assign stage_re[b] = read && (beat_q == BeatWidth'(b));
+    assign stage_re[b] = wq_valid && (beat_q == BeatWidth'(b));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -691,6 +695,12 @@ module nen_dma_rings
 
   SkidNeverFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> skid_ready);
+
+  SkidWithReadBound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(skid_count) + 32'(read_q) <= 2);
+
+  StageReadEnabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> stage_re[beat_q]);
 
   DumpNeverHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dump_valid_i |-> rec_ready_o == '0);

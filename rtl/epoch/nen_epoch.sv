@@ -137,7 +137,9 @@ module nen_epoch
   channel_index_t               read_addr;
   epoch_slot_t    [Buffers-1:0] rdata;
   epoch_slot_t                  slot;
-  logic                         write_bank;
+  logic           [Buffers-1:0] write_q;
+  channel_index_t               write_channel_q;
+  epoch_slot_t                  write_slot_q;
 
   always_comb begin
     slot = '0;
@@ -154,13 +156,30 @@ module nen_epoch
     slot.flags = in_q.flags;
   end
 
-  assign write_bank = match[1];
+  // An entry reaches its RAM one cycle after the match from a register, because the wrapper
+  // loads its macro inputs on the falling edge and locked_i would otherwise pass the channel
+  // multiplexer in half a period. The lock bit is still taken in the match cycle. The record
+  // writer reads a set no earlier than two cycles after its start, which is after this write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+    end else begin
+      write_q <= match;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (match != '0) begin
+      write_channel_q <= in_channel;
+      write_slot_q <= slot;
+    end
+  end
 
   for (genvar p = 0; p < Buffers; p++) begin : g_bank
     logic write;
     logic bank_read;
 
-    assign write = match[p];
+    assign write = write_q[p];
     assign bank_read = read && (read_bank == 1'(p));
 
     nen_ram_sp #(
@@ -171,8 +190,8 @@ module nen_epoch
         .rst_ni (rst_ni),
         .req_i  (write || bank_read),
         .we_i   (write),
-        .addr_i (write ? in_channel : read_addr),
-        .wdata_i(slot),
+        .addr_i (write ? write_channel_q : read_addr),
+        .wdata_i(write_slot_q),
         .rdata_o(rdata[p])
     );
   end
@@ -395,7 +414,18 @@ module nen_epoch
 
   NoWriteToReadBank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read && (match != '0) |-> read_bank != write_bank);
+      read && (write_q != '0) |-> !write_q[read_bank]);
+
+  WriteFollowsMatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) match != '0 |=> write_q == $past(
+      match
+  ) && write_channel_q == $past(
+      in_channel
+  ));
+
+  WriteAheadOfWriter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q != '0 |-> (write_q & ~busy_q) == '0 && !(emit_busy && write_q[emit_bank_q]));
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
     LatchHeld :

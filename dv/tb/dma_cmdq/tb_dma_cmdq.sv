@@ -13,15 +13,9 @@ module tb_dma_cmdq;
   localparam int unsigned Depth = 64;
   localparam longint signed AdjustLimit = 64'sd1 << 49;
   localparam int unsigned TbHalfPeriod = 1;
-  localparam realtime DriveDelay = 0.1;  // clock to output of a driving register, ns
   localparam longint unsigned TbWatchdogCycles = 400_000;
 
   `include "dv/common/nen_tb_base.svh"
-
-  // Inputs are driven just after the rising edge, as from a register. The RAM wrappers on the
-  // macro models load their input stage on the falling edge, so a change there would be missed.
-  logic drive_clk;
-  assign #(DriveDelay) drive_clk = clk;
 
   // ==========================================================================
   // DUT
@@ -241,12 +235,13 @@ module tb_dma_cmdq;
     end
   end
 
-  // An outcome is offered once it is due and no older command of its channel
-  // is still unanswered, and it is held until taken.
+  // Lane outputs change at the falling edge. An outcome is offered once it is
+  // due and no older command of its channel is still unanswered, and it is held
+  // until taken.
   bit presenting[Lanes];
   int unsigned presented_tag[Lanes];
 
-  always @(posedge drive_clk) begin
+  always @(negedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
       lane_ready[l] <= lane_active && ($urandom_range(1, 100) <= lane_ready_percent);
       if (!rst_n) begin
@@ -288,7 +283,7 @@ module tb_dma_cmdq;
   int unsigned last_flushed_order[Channels];
   int unsigned popped = 0;
 
-  always @(posedge drive_clk) begin
+  always @(negedge clk) begin
     status_pop <= 1'b0;
     if (rst_n && status_valid && !status_pop && $urandom_range(1, 100) <= pop_percent) begin
       command_t c;
@@ -352,7 +347,7 @@ module tb_dma_cmdq;
   // STIMULUS
   // ==========================================================================
   task automatic tick(int unsigned n = 1);
-    repeat (n) @(posedge drive_clk);
+    repeat (n) @(negedge clk);
   endtask
 
   function automatic void register(command_t rec);

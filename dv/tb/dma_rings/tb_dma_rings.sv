@@ -9,15 +9,9 @@ module tb_dma_rings;
   localparam int unsigned Lanes = 6;
   localparam int unsigned MaxOutstanding = 4;
   localparam int unsigned TbHalfPeriod = 1;
-  localparam realtime DriveDelay = 0.1;  // clock to output of a driving register, ns
   localparam longint unsigned TbWatchdogCycles = 600_000;
 
   `include "dv/common/nen_tb_base.svh"
-
-  // Inputs are driven just after the rising edge, as from a register. The RAM wrappers on the
-  // macro models load their input stage on the falling edge, so a change there would be missed.
-  logic drive_clk;
-  assign #(DriveDelay) drive_clk = clk;
 
   // ==========================================================================
   // DUT
@@ -203,7 +197,8 @@ module tb_dma_rings;
     end
   end
 
-  always @(posedge drive_clk) axi_rsp <= rsp_next;
+  // Inputs of the DUT change at the falling edge, away from its sampling edge.
+  always @(negedge clk) axi_rsp <= rsp_next;
 
   // ==========================================================================
   // SOURCES
@@ -335,7 +330,7 @@ module tb_dma_rings;
     end
   end
 
-  always @(posedge drive_clk) begin
+  always @(negedge clk) begin
     dump_valid <= dump_valid_next;
     dump <= dump_next;
     rec_valid <= rec_valid_next;
@@ -381,7 +376,7 @@ module tb_dma_rings;
     ring_cfg[r].rd_ptr = host_rd[r];
   endtask
 
-  always @(posedge drive_clk) begin
+  always @(negedge clk) begin
     if (rst_n) begin
       for (int r = 0; r < Rings; r++) begin
         if (ring_status[r].wr_ptr != host_rd[r] && ring_status[r].state != RingIdle &&
@@ -398,7 +393,7 @@ module tb_dma_rings;
   // SEQUENCE
   // ==========================================================================
   task automatic tick(int unsigned n = 1);
-    repeat (n) @(posedge drive_clk);
+    repeat (n) @(negedge clk);
   endtask
 
   task automatic configure(int unsigned r, bit [63:0] base, int unsigned size_log2);

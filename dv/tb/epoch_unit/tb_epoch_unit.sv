@@ -12,18 +12,12 @@ module tb_epoch_unit;
   localparam longint TbWatchdogCycles = 3_000_000;
   localparam int unsigned TbRandomSeed = 32'h5eed_e90c;
   localparam longint unsigned FarIndex = 64'd4_800_000_000;  // band-0 index of the first epoch
-  localparam int DriveDelay = 100;  // clock to output of a driving register, ps
 
   logic   clk = 1'b0;
-  logic   drive_clk;
   logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #1302 clk = ~clk;
-
-  // Inputs are driven just after the rising edge, as from a register. The RAM wrappers on the
-  // macro models load their input stage on the falling edge, so a change there would be missed.
-  assign #(DriveDelay) drive_clk = clk;
 
   // DEVICE UNDER TEST
   logic          [   Lanes-1:0] latch_valid = '0;
@@ -255,7 +249,7 @@ module tb_epoch_unit;
   endfunction
 
   task automatic present(epoch_c e, int hold = 2);
-    @(posedge drive_clk);
+    @(negedge clk);
     show(e);
     for (int l = 0; l < Lanes; l++) begin
       int order[PerLane];
@@ -290,7 +284,7 @@ module tb_epoch_unit;
       v.skew   = {next_random(), next_random()};
       skew_queue.push_back('{at_cycle: cycle + 10 + longint'(pick(10)), value: v});
     end
-    repeat (hold) @(posedge drive_clk);
+    repeat (hold) @(negedge clk);
     epoch.valid = 1'b0;
   endtask
 
@@ -304,7 +298,7 @@ module tb_epoch_unit;
   endfunction
 
   // DRIVERS
-  always @(posedge drive_clk) begin
+  always @(negedge clk) begin
     rec_ready <= (pick(100) < ready_percent);
     if (pick(16) == 0) locked <= {next_random(), next_random(), next_random()};
     for (int l = 0; l < Lanes; l++) begin
@@ -668,18 +662,18 @@ module tb_epoch_unit;
     for (int b = 1; b >= 0; b--) begin
       present(next_epoch());
       wait_cycles(20 + int'(pick(40)));
-      @(posedge drive_clk);
+      @(negedge clk);
       time_lost[b] = 1'b1;
-      @(posedge drive_clk);
+      @(negedge clk);
       time_lost[b] = 1'b0;
       wait_cycles(300);
       run_epochs(2, 300);
       drain();
       check_status("band reset");
       check(band_absent[b], "band not absent after its reset");
-      @(posedge drive_clk);
+      @(negedge clk);
       epoch_commit = 1'b1;
-      @(posedge drive_clk);
+      @(negedge clk);
       epoch_commit = 1'b0;
       number = 0;
       next_index = FarIndex + 64'd96_000_000 * (2 - b);
@@ -696,9 +690,9 @@ module tb_epoch_unit;
     fork
       present(e, 60);
       begin
-        repeat (40) @(posedge drive_clk);
+        repeat (40) @(negedge clk);
         epoch_commit = 1'b1;
-        @(posedge drive_clk);
+        @(negedge clk);
         epoch_commit = 1'b0;
       end
     join
@@ -732,7 +726,7 @@ module tb_epoch_unit;
     strobes_on = 1'b0;
     enable_all();
     while (active) begin
-      @(posedge drive_clk);
+      @(negedge clk);
       // schedule
       if (e == null) begin
         if (presented < AheadEpochs) begin
@@ -796,7 +790,7 @@ module tb_epoch_unit;
     epoch_c e;
     run_epochs(2, 60);
     wait_cycles(30);
-    @(posedge drive_clk);
+    @(negedge clk);
     rst_n = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
       lane_queue[l].delete();
@@ -816,13 +810,13 @@ module tb_epoch_unit;
     sched_seen = 1'b0;
     epoch.valid = 1'b0;
     wait_cycles(3);
-    @(posedge drive_clk);
+    @(negedge clk);
     // a stray entry of no epoch waits at lane 0 through the end of the reset
     latch_valid[0] = 1'b1;
     latch[0] = '0;
     offering[0] = 1'b1;
     lane_queue[0].push_back('{owner: new_epoch(32'hffff_ffff, 0, 0), latch: '0, not_before: 0});
-    @(posedge drive_clk);
+    @(negedge clk);
     rst_n = 1'b1;
     number = 0;
     e = next_epoch();
@@ -830,7 +824,7 @@ module tb_epoch_unit;
     show(e);
     @(posedge clk);
     check(latch_ready == '0, "entry taken in the first cycle after the reset");
-    @(posedge drive_clk);
+    @(negedge clk);
     epoch.valid = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < PerLane; k++) begin
@@ -845,7 +839,7 @@ module tb_epoch_unit;
   initial begin
     set_ring(1000);
     enable_all();
-    repeat (4) @(posedge drive_clk);
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
     scenario_full_set();
     scenario_partial();

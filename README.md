@@ -200,7 +200,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 378,363 cells (96 macros), +599.5 ps, before the replica scaling change | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 299,852 cells (32 macros), +471.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
-| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
+| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +507.2, +470.2, +441.3, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 65 of the 66 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,435 line points, 99.1% of 1,770 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
@@ -284,7 +284,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - `make top-acq` and `make top-lock-long` were run from one long build that `make top-acq` made before the bin table moved into its RAM wrapper, the lock runs started with the target's exact arguments on that build rather than through the target. Each top-level long target builds the bench again, because Verilator takes the test's own `tb.f` on its command line as a change, although the build folder is shared.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of ten unit benches. Every other bench, the top level and the acquisition unit included, runs the behavioral arrays, which have no stage.
-- Three unit ports reach a RAM wrapper's falling-edge stage within the cycle, although the synthesis chapter asks for wrapper inputs from a register or a short multiplexer: `locked_i` of the epoch gatherer (entry RAM write data), the status pop of the command queue (status FIFO read enable) and the W ready of `axi_rsp_i` in the record rings (staging RAM read enables). They have half a period, and no chapter gives such a port a half-cycle limit. At the top level `locked_i` and the status pop come from registers, while the W ready comes straight from the block's AXI port. The epoch, command queue and record ring benches drive their inputs just after the rising edge, as a register would, because an input changed at the falling edge reached the stage after it had loaded and stopped `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` on a stage assertion. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
+- The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The `lane_unit` reference moves a tap or start position across any number of code periods, but its bench runs only codes of 127 chips and more, so that path was read and not run. Codes of 3 to 5 chips run in `lane` and `dv_model_selftest` only.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), but no completed run of it is recorded, and `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
