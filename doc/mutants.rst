@@ -92,6 +92,9 @@ machine was out of memory for much of it, with layouts and several top-level
 builds running, so the times are far above those of an idle machine (m007
 took 28 s and m032 69 s on the sources before). The m033 proof on
 ``nen_acq_search`` peaked at 1.8 GB and every other one below 0.4 GB.
+The m007 proof was run again, with the same command, after the staging RAM
+read enables of ``nen_dma_rings`` changed (design review A19), and passed at
+depth 3 in 15 s.
 
 Notes on each proof:
 
