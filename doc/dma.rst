@@ -127,8 +127,7 @@ reset.
 
 The staging RAM reads the head beat of the oldest queued burst in every cycle, and the read is taken only when the
 skid buffer will have room for it, as judged with the W ready of ``axi_rsp_i``. Only a taken read moves the beat and
-record counters. The read enables therefore come from registers, and the W ready reaches no RAM wrapper. The skid
-buffer and the read in flight never hold more than two beats, so every cycle with a burst queued can take a read.
+record counters. The read enables therefore come from registers, and the W ready reaches no RAM wrapper.
 
 Responses of one ring return in order because the ring's bursts share an ID. An OKAY or EXOKAY response publishes the
 burst: the write pointer advances past its records and ``ring_status_o.written`` pulses. Responses of different rings

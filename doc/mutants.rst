@@ -138,7 +138,7 @@ Faults
    "m005","dma","rtl/dma/nen_dma_cmdq.sv","517","nonempty_q[chan_q] <= (entry_q.head != entry_q.tail);","nonempty_q[chan_q] <= (entry_q.head == entry_q.tail);","dma_cmdq"
    "m006","dma","rtl/dma/nen_dma_cmdq.sv","618","slots_q[c] <= '0;","slots_q[c] <= '1;","dma_cmdq"
    "m007","dma","rtl/dma/nen_dma_rings.sv","295","cand_len_q[r]      <= '0;","cand_len_q[r]      <= '1;","dma_rings"
-   "m008","dma","rtl/dma/nen_dma_rings.sv","594","wr_ptr_q[r] <= (wr_ptr_q[r] + publish_bytes) & mask[r];","wr_ptr_q[r] <= (wr_ptr_q[r - 1] + publish_bytes) & mask[r];","dma_rings"
+   "m008","dma","rtl/dma/nen_dma_rings.sv","593","wr_ptr_q[r] <= (wr_ptr_q[r] + publish_bytes) & mask[r];","wr_ptr_q[r] <= (wr_ptr_q[r - 1] + publish_bytes) & mask[r];","dma_rings"
    "m009","fe","rtl/fe/nen_fe_dc.sv","39","blank_hold_q      <= '0;","blank_hold_q      <= '1;","fe_dsp"
    "m010","fe","rtl/fe/nen_fe_notch.sv","91","end else if (in_valid_i && in_token_i.cfg_load) begin","end else if (in_valid_i || in_token_i.cfg_load) begin","fe_dsp"
    "m011","fe","rtl/fe/nen_fe_notch.sv","285","if (stage_q[5] && process_q[5]) pending_q[1] <= increment;","if (stage_q[5] || process_q[5]) pending_q[1] <= increment;","fe_dsp"

@@ -431,8 +431,7 @@ module nen_dma_rings
 
   // The staging RAM reads the head beat in every cycle a burst is queued, whether or not the skid
   // buffer takes it, so its read enables come from registers and not from the W ready of
-  // axi_rsp_i. Only a taken read moves the beat and record counters. The skid buffer and the
-  // read in flight never hold more than two beats, so every queued cycle could take a read.
+  // axi_rsp_i. Only a taken read moves the beat and record counters.
   for (genvar b = 0; b < RecordBeats; b++) begin : g_bank_read
     assign stage_re[b] = wq_valid && (beat_q == BeatWidth'(b));
   end
