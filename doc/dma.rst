@@ -329,7 +329,7 @@ command presented or flushed with a second one of its channel behind it at step 
 therefore checks the order within a channel, while the CI depth of 13 checks the first command of each channel, the
 channel and adjustment rejections, lane outcomes and the FIFO. A second command of one channel reaches its lane at
 step 20 and a second flushed command at step 22, beyond both depths, where only the testbench checks them. Each BMC
-step costs more than the one before it (in the full-depth run below, step 12 took 12 s and step 19 about 6.5
+step costs more than the one before it (in the full-depth run below, bound 12 took 5 s and bound 19 about two
 minutes of wall clock on a loaded machine), so the depth stops at 20.
 
 A fault planted in a copy of the RTL (a dispatch that a flush aborted still raises the lane's valid) fails the CI task
@@ -344,14 +344,14 @@ at step 11, and fails ``dma_cmdq`` on ``PresentHead`` before the testbench's own
      - Processor time, wall clock
    * - ``safety``
      - btormc, 20 cycles
-     - pass on commit 868428b (task ``cmdq_safety`` of ``make formal``, peak 0.35 GB)
-     - 8 min 39 s, 18 min 8 s
+     - pass (task ``cmdq_safety`` of ``make formal``)
+     - 5 min 46 s, 5 min 48 s
    * - ``safety_ci``
      - btormc, 13 cycles
      - pass
-     - 38 s, 1 min 36 s
+     - 13 s, 13 s
    * - ``cover``
      - smtbmc with yices, 24 cycles
      - all seven reached (steps 12 to 22)
-     - 2 min 1 s, 6 min 55 s
+     - 32 s, 32 s
 
