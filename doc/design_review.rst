@@ -253,8 +253,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        top level (a start on a lane that holds an epoch cut by a second epoch commit, with the measurement ring out of
        room, granted within 17 cycles while the next epoch waited 61,731 cycles at the port, in a run that measured
        the wait up to a commit behind the start). ``top_hold_axi`` holds the record path by AXI backpressure through
-       both starts, but no completed run of it, or of ``top_hold`` with the wait measured at the commit register, is
-       recorded, and neither was run against the earlier hold rule, a listed known issue.
+       both starts and passed with each start granted within 2 cycles. No run of ``top_hold`` with the wait measured
+       at the commit register is recorded, and neither was run against the earlier hold rule, a listed known issue.
    * - A10
      - low
      - The RTL run of ``top_lock`` placed the noise tap 4 chips from the prompt for every PRN. For PRNs 2, 3 and 4
@@ -383,4 +383,6 @@ severity, the fix, and the test or run that covers it. A row whose test does not
      - ``epoch_unit``, ``dma_cmdq``, ``dma_rings`` and their ``_macros`` builds with the inputs driven at the falling
        edge again (the epoch bench with the check counts of the epoch chapter), ``regs_system``, the assertions
        ``WriteFollowsMatch``, ``WriteAheadOfWriter``, ``ReadEnableCurrent``, ``SkidWithReadBound`` and
-       ``StageReadEnabled``, and ``make synth SYNTH_BLOCKS="nen_epoch nen_dma"`` (synthesis chapter).
+       ``StageReadEnabled``, ``top_smoke``, ``top_axi``, ``top_epoch`` and ``top_hold_axi``, the command queue
+       proofs (``cmdq_safety`` at depth 20, ``cmdq_cover``), the m007 miter, and ``make synth
+       SYNTH_BLOCKS="nen_epoch nen_dma"`` (+507.2 and +441.3 ps at WC, synthesis chapter).

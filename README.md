@@ -287,7 +287,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The `lane_unit` reference moves a tap or start position across any number of code periods, but its bench runs only codes of 127 chips and more, so that path was read and not run. Codes of 3 to 5 chips run in `lane` and `dv_model_selftest` only.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
-- The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), but no completed run of it is recorded, and `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
+- The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter), and passed with both starts granted 2 cycles after lane 3 took them (limit 97) and 890 checks, while `top_hold` has not been run since it measures the wait at the lane's commit register. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
 - The full-size `nen_acq` synthesis figures (378,363 cells, +599.5 ps at WC, `make synth SYNTH_BLOCKS=nen_acq`) were measured before the replica scaling change, before the unit took its sizes from `CFG` and before its bin table moved into a RAM, and have not been repeated at full size.
 - The requirements take the choice between serial and FFT parallel code-phase search from the reference documents. Only the FFT search is built (`nen_acq`), no chapter gives the reason for the choice, and no test runs a serial search through the lanes.
