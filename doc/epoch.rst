@@ -39,10 +39,10 @@ match cycle. It also counts the present latches and those with a gap, overflow o
 flags.
 
 The matched entry and its lock bit are held in a register and written into the buffer's RAM in the next cycle, so
-every input of the RAM wrapper comes from a register (synthesis chapter, section on the RAM wrapper stage). The
-channel counts as received from the match on, so a second entry of the channel in the next cycle is dropped and the
-epoch can complete then. The record writer reads its first latch two cycles after it starts, which is after the last
-write, so the RAM write adds no cycle at the ports.
+the write inputs of the RAM wrapper come from registers (synthesis chapter). The channel counts as received from the
+match on, so a second entry of the channel in the next cycle is dropped and the epoch can complete then. The record
+writer reads its first latch two cycles after it starts, which is after the last write, so the RAM write adds no
+cycle at the ports.
 
 An epoch is complete when every channel has an entry or belongs to a band reported absent, or when it was cut short.
 Record sets leave in the order the epochs were opened, so a complete newer epoch waits for the older one. The record

@@ -1039,7 +1039,8 @@ predates the wrapper stage.
    * - ``nen_dma``
      - 441.3
      - the channel register ``chan_q`` of the command store through the list flags into the read enable of its
-       command RAM's stage (386.4 before the status FIFO and staging RAM read enables came from registers)
+       command RAM's stage (386.4 on the same path before the status FIFO and staging RAM read enables came
+       from registers)
    * - ``nen_lock``
      - 537.2
      - the input ``rec_ready_i`` into the write enable of the record queue's stage
