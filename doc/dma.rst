@@ -125,6 +125,10 @@ staging area has one RAM bank per beat, so a whole record is written in one cycl
 behind a two-entry skid buffer, which keeps the W channel at full rate. ``b_ready`` is high in every cycle after
 reset.
 
+The staging RAM reads the head beat of the oldest queued burst in every cycle, and the read is taken only when the
+skid buffer will have room for it, as judged with the W ready of ``axi_rsp_i``. Only a taken read moves the beat and
+record counters. The read enables therefore come from registers, and the W ready reaches no RAM wrapper.
+
 Responses of one ring return in order because the ring's bursts share an ID. An OKAY or EXOKAY response publishes the
 burst: the write pointer advances past its records and ``ring_status_o.written`` pulses. Responses of different rings
 may return in any order.
@@ -167,6 +171,11 @@ count of a channel falls when the lane returns an outcome for it on ``lane_statu
 Outcomes from the lanes (applied, late, stopped) pass through unchanged, in the order each lane returns them.
 Rejections at push and flushed outcomes enter first when they meet lane outcomes in one cycle, and the lanes share the
 rest round-robin. Flushed outcomes of one channel keep push order, and a rejection at push appears at once.
+
+The status FIFO keeps its entries in a one-read one-write RAM behind an output register. The RAM reads the head entry
+in every cycle in which it holds an entry and no read is in flight, and the read is taken only when the output register is free or
+``cmd_status_pop_i`` empties it. The read enable is a register, so the pop reaches no RAM wrapper, and the FIFO's
+timing at its ports is the same as with a read issued on the pop.
 
 Flushes
 ~~~~~~~
@@ -320,7 +329,7 @@ command presented or flushed with a second one of its channel behind it at step 
 therefore checks the order within a channel, while the CI depth of 13 checks the first command of each channel, the
 channel and adjustment rejections, lane outcomes and the FIFO. A second command of one channel reaches its lane at
 step 20 and a second flushed command at step 22, beyond both depths, where only the testbench checks them. Each BMC
-step costs more than the one before it (in the full-depth run below, step 12 took 12 s and step 19 about 6.5
+step costs more than the one before it (in the full-depth run below, bound 12 took 5 s and bound 19 about two
 minutes of wall clock on a loaded machine), so the depth stops at 20.
 
 A fault planted in a copy of the RTL (a dispatch that a flush aborted still raises the lane's valid) fails the CI task
@@ -335,14 +344,14 @@ at step 11, and fails ``dma_cmdq`` on ``PresentHead`` before the testbench's own
      - Processor time, wall clock
    * - ``safety``
      - btormc, 20 cycles
-     - pass on commit 868428b (task ``cmdq_safety`` of ``make formal``, peak 0.35 GB)
-     - 8 min 39 s, 18 min 8 s
+     - pass (task ``cmdq_safety`` of ``make formal``)
+     - 5 min 46 s, 5 min 48 s
    * - ``safety_ci``
      - btormc, 13 cycles
      - pass
-     - 38 s, 1 min 36 s
+     - 13 s, 13 s
    * - ``cover``
      - smtbmc with yices, 24 cycles
      - all seven reached (steps 12 to 22)
-     - 2 min 1 s, 6 min 55 s
+     - 32 s, 32 s
 

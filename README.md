@@ -202,7 +202,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 367,940 cells (98 macros), +486.8 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 268,814 cells (34 macros), +354.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
-| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
+| setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +507.2, +470.2, +441.3, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 65 of the 66 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,435 line points, 99.1% of 1,770 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
@@ -267,7 +267,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The LMS notch uses step settings 3 to 10 only, values outside act as the nearest end, because below 3 the weight noise amplifies a noisy input at the larger pole shifts and above 10 convergence would exceed the front-end chapter's bound.
 - `top_notch_near` fails: with a CW tone 250 kHz from a C/A carrier the prompt after convergence is 1.63 dB below the clean run against the 1 dB margin. The notch at its narrowest setting (pole shift 7) removes 1.2 dB of the prompt by its own bandwidth, and rounding its output to 4 bits adds the rest. The step, the second notch, convergence and the measurement window do not change it. `top_notch`, with the tone 700 kHz away, passes.
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
-- Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24. The safety proof at depth 20 passed on a commit whose proof inputs are the same as the current sources (task `cmdq_safety` of `make formal`, 18 minutes). A second run on the current sources found no failure up to bound 18 for all seven properties and bound 19 for four of them, and was ended undecided after about 80 minutes on a machine loaded about fourfold.
+- Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24. The safety proof at depth 20 passed on the current sources, after the status FIFO's read enable became a register (task `cmdq_safety` of `make formal`, 6 minutes).
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies. The miters of m007, m020 and both of m033 were run again on the current sources with the commands of `doc/mutants.rst` and prove the same depths. On a machine loaded about fourfold the m033 miter of `nen_acq_search` took 14.5 minutes, and a first attempt stopped at the 20-minute limit of `dv/mutants/miter.sh` undecided. The ROM of m032 has not changed since its proof. `make mutants` takes all four from `dv/mutants/proved.txt` without proving them again, so a change to their modules needs `make mutant-miter` or `make mutant-proof` run again by hand. All five proofs of `doc/mutants.rst` passed again on the current RTL.
 - Lint waivers are the `verilator lint_off` regions in `rtl/` (85 `SYNCASYNCNET`, 45 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. 27 lint waivers have no reason written beside them: 22 `SYNCASYNCNET` at the start of assertion sections, where the reset that disables the assertions is the cause given at the 60 others, and five `UNUSEDSIGNAL` (`nen_channels` in `nen_pkg.sv`, `merge_flags` in `nen_lock_update.sv`, `magnitude` and `shifted` in `nen_lock_front.sv`, `aligned` in `nen_lock_post.sv`).
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
@@ -287,7 +287,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - `make top-acq` and `make top-lock-long` were run from one long build that `make top-acq` made before the bin table moved into its RAM wrapper, the lock runs started with the target's exact arguments on that build rather than through the target. Each top-level long target builds the bench again, because Verilator takes the test's own `tb.f` on its command line as a change, although the build folder is shared.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of eleven unit benches, among them `acq_small_macros` with the acquisition unit at `NEN_CFG_SMALL`. Every other bench, the top level and the acquisition unit at its default size included, runs the behavioral arrays, which have no stage.
-- Three unit ports reach a RAM wrapper's falling-edge stage within the cycle, although the synthesis chapter asks for wrapper inputs from a register or a short multiplexer: `locked_i` of the epoch gatherer (entry RAM write data), the status pop of the command queue (status FIFO read enable) and the W ready of `axi_rsp_i` in the record rings (staging RAM read enables). They have half a period, and no chapter gives such a port a half-cycle limit. At the top level `locked_i` and the status pop come from registers, while the W ready comes straight from the block's AXI port. The epoch, command queue and record ring benches drive their inputs just after the rising edge, as a register would, because an input changed at the falling edge reached the stage after it had loaded and stopped `epoch_unit_macros`, `dma_cmdq_macros` and `dma_rings_macros` on a stage assertion. The stage's reset flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
+- The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter). Both pass on the current sources. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
