@@ -179,8 +179,8 @@ loaded on the falling edge, so the release reaches their enable flags half a per
 time there. No port accepts a transfer while the logic behind it is in reset, so both AXI ports hold their ready and
 valid outputs low, and RF samples arriving meanwhile are dropped and counted. During a core reset ``pps_o`` and every
 line of ``irq_o`` are low and ``pps_error_o`` is zero. ``pps_error_o`` and ``PPS_ERROR`` stay zero after the reset
-until the first PPS edge. ``time_pps`` checks ``pps_o`` low while the time base alone is reset, and no test checks
-``pps_error_o`` or ``irq_o`` in reset (README, Known issues).
+until the first PPS edge. ``time_pps`` checks ``pps_o`` low while the time base alone is reset. ``top_iface_time``
+checks all three outputs through a core reset, but no completed run of it is recorded (README, Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -474,7 +474,8 @@ store. The longest wait comes from a reset of both bands and a start or stop com
 flushes cover at most 73 channel lists holding at most 64 commands, so ``b_valid`` rises by cycle a + 433. Each
 further band reset during the wait adds up to 144 cycles, four for each channel of the band. ``dma_cmdq`` checks that
 the queue decides every push of its scenarios within 500 cycles of its strobe, and a push in the first cycle after a
-reset within five. No test reaches the longest wait (README, Known issues).
+reset within five. ``top_iface_fe`` resets both bands in the cycle that accepts a push, with 56 commands waiting and
+a stop commit just ahead, and requires the response within the bound.
 
 A command for a running channel is always late when n lies before the first sample (512 B) of the channel's current
 track. A command is always applied, or answered 3 by the chip window rule at n, when all of the following hold. Here m
@@ -645,14 +646,13 @@ free and every outcome listed is correct.
    * - a write of ``FE_COMMIT`` with bits 0 and 1 both set
      - Both take effect in the same cycle, as two separate writes would. The staged settings are committed and the
        sticky discontinuity is cleared, and neither action changes the other. A band reset that reaches the front
-       end in that cycle still leaves the discontinuity set. ``fe_reset`` drives the commit and the clear into the
-       front end in one cycle and checks the commit, but the discontinuity is already clear there, and no test
-       writes 3 to ``FE_COMMIT`` (README, Known issues).
+       end in that cycle still leaves the discontinuity set. ``top_iface_fe`` writes 3 with the discontinuity of a
+       band reset pending.
    * - a write of 1 to ``FE_SNAPSHOT`` and an update of a statistic of the band page in the same cycle
      - The copy holds every statistic as it is in cycle a + 3, in which the write executes. A counter, estimate or
        histogram bank that changes in that cycle is held at its value before the change, and the change shows once
-       the hold bit is cleared or written with 1 again. No test updates a statistic in the cycle of the
-       write (README, Known issues).
+       the hold bit is cleared or written with 1 again. ``top_iface_fe`` moves the write over the sample period
+       while statistics change every few samples, but the ports do not show which write met an update.
    * - a channel commit or a coefficient write while the previous one is busy
      - SLVERR, with no effect.
    * - a write of a staging register after a channel commit, front-end commit, command push, job push or
@@ -712,8 +712,8 @@ free and every outcome listed is correct.
        ``CH_COMMIT_STATUS``, the loop state is reset, channel-block interrupt bit 5 is set, and the tap offsets and
        code periods are written into the stopped context. The channel stays stopped and writes no dump. Nothing is
        flushed, and each command of the channel that reaches the lane while it is stopped is answered 5. Only a start
-       commit runs the channel again, and it sets every field anew. No test commits an update to a stopped channel
-       (README, Known issues).
+       commit runs the channel again, and it sets every field anew. ``top_iface_fe`` commits an update to a
+       channel stopped by an overrun and to one stopped by its band reset.
    * - a host write of the memory-code RAM and a channel or job that reads the same words
      - Accesses reach the RAM one per cycle in grant order, and the host writes a word whole with its high half, so
        each read returns the old or the new word. A code spans many words, so a channel or job that reads it while
@@ -747,8 +747,8 @@ free and every outcome listed is correct.
        chapter, section Events). The new settings therefore decide every edge whose record carries ``TB(j)`` with j
        at least a + 3, and the old settings every earlier edge. The detector follows the input whether or not it is
        enabled, so enabling an input or changing its edge selection never makes an edge of a level already present.
-       A record already pending when its input is disabled is still written. No test changes ``EVENT_CTRL`` while an
-       input moves (README, Known issues).
+       A record already pending when its input is disabled is still written. ``top_iface_time`` places an edge 1
+       to 6 cycles after such a write, but no completed run of it is recorded (README, Known issues).
    * - an epoch commit and an epoch being handed to the lanes
      - The epoch is cut short (see Measurement epochs).
    * - a PPS commit and a PPS edge

@@ -47,11 +47,13 @@ runs the checks. A figure from a run on earlier sources says which change it pre
      - 487 registers (``make test T=regs_map``)
    * - Host NCO command queue through the slave
      - ``dma_cmdq``, ``regs_system``, ``make formal`` (command queue, bounded)
-     - ``top_cmds``
+     - ``top_cmds``, ``top_iface_fe`` (a push answered within the bound of the interface chapter with both bands
+       reset and a stop commit taken during it)
      - ``make test``
    * - Four event inputs for IMU data-ready and time marks
      - ``time_event``
-     - ``top_time`` (edges on all four pins with one pin disabled, every stamp against the time model)
+     - ``top_time`` (edges on all four pins with one pin disabled, every stamp against the time model),
+       ``top_iface_time`` (edges 1 to 6 cycles after an ``EVENT_CTRL`` write, no completed run)
      - ``make test``
    * - Dump records through the 128-bit AXI4 master
      - ``dma_rings``, ``merge_unit``
@@ -76,19 +78,21 @@ runs the checks. A figure from a run on earlier sources says which change it pre
      - ``make test``
    * - PPS pin and its quantization-error word
      - ``time_pps``
-     - ``top_time``
+     - ``top_time``, ``top_iface_time`` (zero through a core reset, no completed run)
      - ``make test``
    * - Level interrupts
      - ``regs_map`` (blocks alone), ``regs_system``, ``lock_regs``, ``acq_regs``
      - Lines 1 to 5 raised and cleared at the top: line 1 in ``top_axi``, lines 2 and 3 in ``regs_map``, line 3 also in
        ``top_smoke``, line 4 in ``top_acq``, line 5 in ``top_fe`` and ``top_lock``. Line 2 is also raised in
        ``top_cmds`` and line 3 in ``top_reset``. Line 0 is checked high after a PPS edge in ``top_time`` but is not
-       checked low after its clear at the top.
+       checked low after its clear at the top. ``top_iface_time`` checks that and every line low through a core
+       reset, but has no completed run.
      - ``make test``
    * - No port accepts a transfer in reset. Each reset alone, in mid-traffic, with an access in the first cycle after
        it.
      - ``common_fifo_async``, ``fe_reset``, ``epoch_unit``, ``acq_unit``, ``regs_map``, ``dma_rings``, ``lane``
-     - ``top_reset`` (each band and the core), the bench's check of both AXI ports in core reset. The first index that a
+     - ``top_reset`` (each band and the core), the bench's check of both AXI ports in core reset. ``top_iface_time``
+       checks ``pps_o``, ``pps_error_o`` and ``irq_o`` in core reset but has no completed run. The first index that a
        band accepts after its reset is read from ``FE_DROPPED`` and not compared with an expectation.
      - ``make test``
    * - Every record carries its band's 64-bit sample index, unchanged by the crossing
@@ -242,7 +246,8 @@ runs the checks. A figure from a run on earlier sources says which change it pre
    * - Front end: AGC histograms
      - ``fe_dsp``, ``dv_fe_xcheck``
      - ``top_fe`` (both bands, windows of 4,096 and 3,000 entries: the bank held by ``FE_SNAPSHOT`` at three points and
-       the bank after the sample clocks stop, each equal to the model's bank of the same window number)
+       the bank after the sample clocks stop, each equal to the model's bank of the same window number),
+       ``top_iface_fe`` (windows of four entries, 256 snapshots)
      - ``make test``
    * - Front end: pulse blanking
      - ``fe_dsp``, ``dv_fe_xcheck``
@@ -607,6 +612,38 @@ Unit tests
        must take the new epoch 0 before the stall ends at band-0 block 30. The checks of ``top_hold`` on the epoch
        sets, dumps and bands then follow. No completed run is recorded, and the scenario has not been run against
        the earlier hold rule.
+   * - ``top_iface_fe``
+     - Scenario ``+scenario=iface_fe`` of the shared top-level bench, for outcomes of the interface chapter where two
+       requests meet. Band 1 runs with RF valid low on about every other sample and AGC windows of four entries,
+       and ``FE_SNAPSHOT`` is written 256 times, the write moved by one cycle each time over 13 cycles, so counter
+       increments and bank publications meet the cycle in which writes execute. Which writes met one is not visible
+       at the ports. Every held set must stay unchanged over 80 cycles, its counters must lie between the model's at
+       the last published block and at the newest sample driven, its bank must equal the model's bank of the window
+       number held with it, and a second write of 1 must take a newer copy. The band-1 clock then stops, and the
+       live counters and bank must equal the model exactly, so no update that met a snapshot was lost. A channel
+       started on a block the ring has overwritten, and later a channel stopped by its band reset, each take an
+       update commit: the generation must rise by one, channel-block interrupt bit 5 must be set, commands before
+       and after the update must be answered 5, and no dump of the new generation may appear. For the longest
+       command push, 56 far-ahead commands wait on eight running channels of both bands, a stop commit is written
+       just before the push, and both bands are reset in the cycle the push is accepted. ``b_valid`` must rise
+       within 433 cycles of the acceptance, every waiting command must be flushed and the pushed one flushed or
+       answered 5. With the discontinuity of the band resets pending, a write of 3 to ``FE_COMMIT`` on band 1 must
+       clear it at once and have its gain adopted, while a write of 1 on band 0 must leave it set. A start commit
+       of the first channel must then bring dumps of its new generation. It passes with 10,520 checks in 285,500 cycles
+       and 52 s of simulation, and the push is answered 380 cycles after its acceptance (``make test T=top_iface_fe``,
+       run from that build with the test's plusargs).
+   * - ``top_iface_time``
+     - Scenario ``+scenario=iface_time`` of the shared top-level bench. Input 0 rises so that its first synchronizer
+       flop sees the level 1 to 6 cycles after the acceptance of an ``EVENT_CTRL`` write that enables the input,
+       and again for a write that disables it. An edge seen 3 or more cycles after the acceptance must follow the
+       new settings and an earlier one the old, and each record's stamp, taken against a ``TIME_CAPTURE`` just
+       before, must name the cycle of the edge. Line 0 must be high after a PPS edge and low after its status bit
+       is cleared. With lines 0 to 3 high, a core reset is asserted during a PPS pulse, and ``pps_o``,
+       ``pps_error_o`` and every line of ``irq_o`` must be zero in every cycle of the reset and for 3,000 cycles
+       after it, and ``PPS_ERROR`` must read zero until the first edge after it. Its only run stopped in the first trial
+       on the ``TwoCycleDelay`` assertion of the event synchronizer, because the bench then moved the input in the time
+       step of a rising clock edge. The bench now moves the pin at a falling edge, and the scenario has not been run
+       since.
    * - ``top_codes``
      - Scenario ``+scenario=codes`` of the shared top-level bench. Seven channels tracked closed-loop for 2.4 ms on
        signals from the IF generator whose codes are loaded by software: on band 0 (+100 ppm) an E1-C-like BOC(1,1)
@@ -705,6 +742,9 @@ delays than its old bench did.
    * - ``top_hold_axi``
      - ``+scenario=hold_axi``
      - ``dv/tb/top_hold/top_hold.svh``
+   * - ``top_iface_fe``, ``top_iface_time``
+     - ``+scenario=iface_fe``, ``iface_time``
+     - ``dv/tb/<test>/<test>.svh``
 
 Formal and mutants
 ------------------

@@ -34,7 +34,9 @@ module tb_top;
     ScenarioCodes,
     ScenarioHold,
     ScenarioHoldAxi,
-    ScenarioGate
+    ScenarioGate,
+    ScenarioIfaceFe,
+    ScenarioIfaceTime
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -67,8 +69,10 @@ module tb_top;
       "hold": scenario = ScenarioHold;
       "hold_axi": scenario = ScenarioHoldAxi;
       "gate": scenario = ScenarioGate;
+      "iface_fe": scenario = ScenarioIfaceFe;
+      "iface_time": scenario = ScenarioIfaceTime;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi or gate)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe or iface_time)",
              name);
     endcase
   end
@@ -124,5 +128,7 @@ module tb_top;
   `include "top_codes.svh"
   `include "top_hold.svh"
   `include "top_gate.svh"
+  `include "top_iface_fe.svh"
+  `include "top_iface_time.svh"
 
 endmodule

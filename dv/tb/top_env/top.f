@@ -15,6 +15,8 @@
 +incdir+dv/tb/top_codes
 +incdir+dv/tb/top_hold
 +incdir+dv/tb/top_gate
++incdir+dv/tb/top_iface_fe
++incdir+dv/tb/top_iface_time
 -f rtl/nen_top.f
 -f dv/model/nen_model.f
 dv/model/nen_model_time.c

@@ -88,7 +88,9 @@ at `NEN_CFG_SMALL` runs 1,024-point jobs bit-exact and refuses larger ones (`acq
 gate-level run checks two short codes loaded by software, one per band, over the first block, every dump bit-exact
 (`top_gate`), also with both channels started below WindowBehind (`top_gate_wrap`). A start on a lane that holds an
 epoch cut by a second epoch commit, with the measurement ring out of room, is granted within the lane chapter's bound
-(`top_hold`). `make cdc` checks on the RTL
+(`top_hold`). A `FE_SNAPSHOT` write that meets statistic updates, a write of 3 to `FE_COMMIT` with a discontinuity
+pending, update commits of stopped channels and a command push during a reset of both bands are checked against the
+interface chapter (`top_iface_fe`). `make cdc` checks on the RTL
 that each sample clock stays in its own domain up to the front-end FIFOs. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
 
 | Unit | Function | State |
@@ -184,6 +186,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | lane cycles per block period, no dumps | 3,197 | | `make test T=lane_unit` |
 | lane start wait behind epochs outside a time loss, start behind an open epoch with the gatherer stalled for 4,220 cycles | 15 cycles | at most 97 (lane chapter) | `make test T=lane_unit` |
 | the same at the top level, a start on a lane holding an epoch cut by a second epoch commit, with the measurement ring out of room | start granted within 17 cycles while the cut epoch's successor waited 61,731 cycles at the port, last run before the wait was measured at the commit register | at most 97 (lane chapter) | `make test T=top_hold` |
+| longest command push, 56 commands waiting on eight channels, a stop commit and both bands reset in the cycle the push is accepted | 380 cycles from acceptance to `b_valid` | at most 433 (interface chapter) | `make test T=top_iface_fe` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
 | all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check, not run on the current sources | no sample dropped over 50 ms | `make top-50ms` |
@@ -271,7 +274,8 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `.ci/run` took 44 minutes on four processors and, in an earlier version, 55 minutes on two, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it), and interrupt line 0 is checked high after a PPS edge in `top_time` but not low after its clear (lines 1 to 5 are checked both ways).
-- Some outcomes of the interface chapter are read from the RTL and checked by no test, because no test was written for them: an update of a front-end statistic in the cycle of a `FE_SNAPSHOT` write, a write of 3 to `FE_COMMIT` (`fe_reset` drives the commit and the clear into the front end together, but with the discontinuity already clear), an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), an update commit of a channel that a band reset or an overrun stopped, the `NEN_CFG_SMALL` limits other than those of acquisition, and the longest wait of a command push (its response 433 cycles after it is accepted, with both bands reset during it), where `dma_cmdq` checks each push of its scenarios against 500 cycles.
+- Some outcomes of the interface chapter are checked by no completed test run: an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), and interrupt line 0 low after its clear are checked by `top_iface_time`, which has not passed (next item), and the `NEN_CFG_SMALL` limits other than those of acquisition are checked by no test. `top_iface_fe` checks the other outcomes that were listed here, with two limits. The ports do not show which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433).
+- `top_iface_time` stopped in its only run, in the first `EVENT_CTRL` trial, on the `TwoCycleDelay` assertion of the event synchronizer, because the bench moved `event_i` in the time step of a rising clock edge. The bench now moves the pin at a falling edge, but no run of it is recorded, so it stays in `dv/known_failures.txt` until it has run.
 - The four long runs of the measured results have not been run on the current sources. `make top-50ms` and `make top-r1` were last run before the lane's start hold behind epochs and the registered late check of the context control, `make acq-trials` before the second-peak rule of the best bin and the replica period check, and `make top-acq` before the bin table of the peak search moved into its RAM wrapper. Their slices in `make test` (`top_50ms`, `top_r1`, `acq_trials`, `top_acq`) passed before the bin table change, and no later run of them is recorded.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
