@@ -241,6 +241,10 @@
       repeat (1000) @(posedge clk);
       soft_check(irq[3:1] == 3'b111, $sformatf("interrupt lines %b ahead of the core reset", irq[5:0]));
 
+      // The pin is low again before the reset, so the event synchronizer leaves reset with its
+      // input at the reset value.
+      set_pin(1'b0);
+
       // The reset is asserted while the PPS pulse is high.
       wait_pps(40_000);
       soft_check(irq[0] == 1'b1 && pps_error != '0, $sformatf(
