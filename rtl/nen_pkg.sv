@@ -73,7 +73,7 @@ package nen_pkg;
       lane_dump_depth: 4
   };
 
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // three fields of the configuration are read
   function automatic int unsigned nen_channels(nen_cfg_t cfg);
     return cfg.bands * cfg.lanes_per_band * cfg.contexts_per_lane;
   endfunction
@@ -575,7 +575,7 @@ package nen_pkg;
   } lane_state_t;
 
   // outcome of a command, carrying its tag, channel and index
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the NCO fields are not reported
   function automatic cmd_status_t lane_status(nco_cmd_t cmd, cmd_status_e status);
     cmd_status_t result;
     result.tag = cmd.tag;

@@ -341,6 +341,7 @@ module nen_acq_fft
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   ParametersLegal :
   assert property (@(posedge clk_i)

@@ -140,7 +140,6 @@ module nen_acq_fft_delay #(
 
     // ASSERTIONS
 `ifndef SYNTHESIS
-    /* verilator lint_off SYNCASYNCNET */
     WriteReadApart :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_q && read_q));
 
@@ -148,17 +147,14 @@ module nen_acq_fft_delay #(
     FetchBeforeUse :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         shift_i && lane == LaneWidth'(Lanes - 1) |-> !read_q && !fetched_q);
-    /* verilator lint_on SYNCASYNCNET */
 `endif
 
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   ShiftKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(shift_i));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

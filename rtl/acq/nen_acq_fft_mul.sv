@@ -215,7 +215,6 @@ module nen_acq_fft_mul #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   SpanInRange :
   assert property (@(posedge clk_i) SpanLog2 <= TableLog2 && SpanLog2 >= (Radix4 ? 4 : 2));
 
@@ -223,7 +222,6 @@ module nen_acq_fft_mul #(
   PairQuadrants :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       running_i && step_i && Radix4 |-> 32'(exponent) < 3 * 2 ** (SpanLog2 - 2));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

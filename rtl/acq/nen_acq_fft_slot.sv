@@ -27,10 +27,8 @@ module nen_acq_fft_slot #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   ControlKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({step_i, running_i}));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

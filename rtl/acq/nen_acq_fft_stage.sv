@@ -119,10 +119,8 @@ module nen_acq_fft_stage #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   SizeKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_i |-> !$isunknown(size_i));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -47,7 +47,7 @@ package nen_acq_pkg;
   // The transforms, the code spectrum and both sums hold CFG.fft_max_points points, and the
   // snapshot holds CFG.snapshot_samples. Fields seen at the ports keep the widths above.
 
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // each reads one field of the configuration
   function automatic int unsigned acq_max_log2(nen_cfg_t cfg);
     return $clog2(cfg.fft_max_points);
   endfunction
@@ -63,7 +63,7 @@ package nen_acq_pkg;
 
   // a legal configuration: a power of two from 2^AcqMinLog2 to 2^AcqMaxLog2 points, and a snapshot
   // of whole RAM words that holds at least one block of the largest size
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // only the acquisition sizes are checked
   function automatic bit acq_cfg_legal(nen_cfg_t cfg);
     return (cfg.fft_max_points == 2 ** acq_max_log2(cfg)) && (acq_max_log2(cfg) >= AcqMinLog2) &&
         (acq_max_log2(cfg) <= AcqMaxLog2) && (cfg.snapshot_samples % AcqSnapWordPoints == 0) &&
@@ -152,7 +152,7 @@ package nen_acq_pkg;
   } acq_bin_entry_t;
 
   // points of a job: Ncoh * Nnc * N
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sums and the size are read
   function automatic logic [AcqPointCountWidth+AcqSumCountWidth*2-1:0] acq_points(acq_job_t job);
     return ((AcqPointCountWidth + AcqSumCountWidth * 2)'(job.coherent) * job.noncoherent) <<
         job.log2_points;

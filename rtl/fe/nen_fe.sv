@@ -312,6 +312,7 @@ module nen_fe
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   NoPopInReset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_reset_sync |-> !fifo_pop);

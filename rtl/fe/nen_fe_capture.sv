@@ -61,6 +61,7 @@ module nen_fe_capture
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The sample reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   IndexAdvances :
   assert property (@(posedge sample_clk_i) disable iff (!sample_rst_ni)

@@ -178,7 +178,6 @@ module nen_fe_dc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   EntriesFourApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |=> !in_valid_i [* 3]);
 
@@ -186,7 +185,6 @@ module nen_fe_dc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mean_q[0] >= -(32'sd1 <<< 27) && mean_q[0] <= (32'sd7 <<< 24) &&
       mean_q[1] >= -(32'sd1 <<< 27) && mean_q[1] <= (32'sd7 <<< 24));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -93,10 +93,8 @@ module nen_fe_hist
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   RemainingInWindow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) remaining_q <= window_q);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

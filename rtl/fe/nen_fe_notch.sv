@@ -372,13 +372,11 @@ module nen_fe_notch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   EntriesFourApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |=> !in_valid_i [* 3]);
 
   OneEntryInSlot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_q[3:0]));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -96,10 +96,8 @@ module nen_fe_requant
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   EntriesFourApart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |=> !in_valid_i [* 3]);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -283,7 +283,6 @@ module nen_fe_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   FillBetweenResults :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_out |-> !done_valid_i);
 
@@ -352,7 +351,6 @@ module nen_fe_seq
   FirstOutputStartsBlock :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q && !previous_valid_q |-> out_q.index[BlockOffsetWidth-1:0] == '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

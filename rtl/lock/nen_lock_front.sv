@@ -39,13 +39,9 @@ module nen_lock_front
     return length;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [AccWidth-2:0] magnitude(wide_t value);
-    wide_t folded;
-    folded = value ^ {AccWidth{value[AccWidth-1]}};
-    return folded[AccWidth-2:0];
+    return value[AccWidth-2:0] ^ {(AccWidth - 1) {value[AccWidth-1]}};
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [63:0] place(logic [63:0] value,
                                         logic signed [TermShiftWidth-1:0] shift);
@@ -129,11 +125,7 @@ module nen_lock_front
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < 4; j++) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      wide_t shifted;
-      /* verilator lint_on UNUSEDSIGNAL */
-      shifted = raw2_q[j] >>> shift2_q;
-      value3_q[j] <= shifted[ValueWidth-1:0];
+      value3_q[j] <= ValueWidth'(raw2_q[j] >>> shift2_q);
     end
     shift3_q    <= shift2_q;
     negative3_q <= negative2_q;

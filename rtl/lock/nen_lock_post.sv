@@ -183,11 +183,9 @@ module nen_lock_post
   // bits below the leading one, then the table
   function automatic logic [LogWidth-1:0] log_value(logic [63:0] value,
                                                     logic [ExponentWidth-1:0] exponent);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [63:0] aligned;
-    /* verilator lint_on UNUSEDSIGNAL */
-    aligned = value << (ExponentWidth'(63) - exponent);
-    return {exponent, log_table(aligned[62-:FractionWidth])};
+    logic [FractionWidth-1:0] fraction;
+    fraction = FractionWidth'((value << (ExponentWidth'(63) - exponent)) >> (63 - FractionWidth));
+    return {exponent, log_table(fraction)};
   endfunction
 
   logic [Stages-1:0] valid_q;

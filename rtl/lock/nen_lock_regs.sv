@@ -374,7 +374,7 @@ module nen_lock_regs
 
   // CHANNEL STATUS
   logic [ChannelIndexWidth-1:0] result_channel;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the lock flag and window count are read
   lock_chan_status_t old_status;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [MapWidth-1:0] loss_set;

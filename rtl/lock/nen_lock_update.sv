@@ -30,7 +30,7 @@ module nen_lock_update
     return result;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the band generation goes into the record on its own
   function automatic lock_rec_flags_t merge_flags(lock_rec_flags_t flags, dump_flags_t dump);
     lock_rec_flags_t result;
     result.valid = flags.valid && dump.valid;

@@ -517,6 +517,7 @@ module nen_regs_chan
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   CommitHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

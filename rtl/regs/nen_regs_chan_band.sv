@@ -271,7 +271,6 @@ module nen_regs_chan_band
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   NotBoth :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_i && read_i));
 
@@ -283,7 +282,6 @@ module nen_regs_chan_band
 
   CommitPulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fe_commit_o |=> !fe_commit_o);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -107,7 +107,6 @@ module nen_regs_chan_gen
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   CommitHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       loop_commit_valid_o && !loop_commit_ready_i |=> loop_commit_valid_o && $stable(
@@ -122,7 +121,6 @@ module nen_regs_chan_gen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_valid_i |-> 32'(host_channel_i) < Channels);
 
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

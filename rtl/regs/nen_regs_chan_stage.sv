@@ -223,10 +223,8 @@ module nen_regs_chan_stage
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   WriteHits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> hit_o);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -347,6 +347,7 @@ module nen_smem
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   sample_index_t previous_index_q;
   logic previous_valid_q;

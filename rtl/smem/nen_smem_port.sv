@@ -108,7 +108,6 @@ module nen_smem_port
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   PopOnlyValid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.pop |-> rsp_o.valid);
 
@@ -123,7 +122,6 @@ module nen_smem_port
 
   ReturnExpected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) return_valid_i |-> in_flight_q != '0);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

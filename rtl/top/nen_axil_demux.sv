@@ -195,7 +195,6 @@ module nen_axil_demux
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   WriteAcceptValid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == DemuxWriteAccept) |-> write_pending);
 
@@ -223,7 +222,6 @@ module nen_axil_demux
         slave_req_o[s].b_ready && slave_rsp_i[s].b_valid |->
         (aw_sent_q || slave_rsp_i[s].aw_ready) && (w_sent_q || slave_rsp_i[s].w_ready));
   end
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

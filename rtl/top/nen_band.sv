@@ -226,7 +226,6 @@ module nen_band
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   // handshakes between the scheduler, the command queue and the lanes
   for (genvar l = 0; l < Lanes; l++) begin : g_sva
     DispatchHeld :
@@ -244,7 +243,6 @@ module nen_band
 
   FlushNotWithSample :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ring_flush |-> !fe_valid);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

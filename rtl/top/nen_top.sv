@@ -700,6 +700,7 @@ module nen_top
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  // The reset also disables the assertions, which Verilator counts as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   EpochAdvanceOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_advance |=> !epoch_advance);

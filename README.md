@@ -269,7 +269,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The jitter target is met pooled over 8 channels of 2,000 dumps each. A single channel's 2,000 dumps scatter by -1.40 to +0.76 dB in code jitter, so one channel alone can fall outside 1 dB by chance.
 - Only the scheduler's ordering properties are proved without a bound (k-induction over 8 cycles, 12-bit block numbers). Its ring release and wait bound are proved only to depths 12 and 24: k-induction of the release over 7 cycles gave no answer in 40 minutes, and abc pdr on the release and on the wait bound had not finished after 45 minutes each. The command queue proof is bounded at depth 20 with four channels, which reaches a command with a second one of its channel behind it but not a second command of one channel presented (step 20). CI runs the scheduler's release at depth 10, its wait bound at 22 (a sixth pass can first occur at step 21) and its cover at 13, and the command queue's safety at 13 and its cover at the full 24. The safety proof at depth 20 passed on a commit whose proof inputs are the same as the current sources (task `cmdq_safety` of `make formal`, 18 minutes). A second run on the current sources found no failure up to bound 18 for all seven properties and bound 19 for four of them, and was ended undecided after about 80 minutes on a machine loaded about fourfold.
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies. The miters of m007, m020 and both of m033 were run again on the current sources with the commands of `doc/mutants.rst` and prove the same depths. On a machine loaded about fourfold the m033 miter of `nen_acq_search` took 14.5 minutes, and a first attempt stopped at the 20-minute limit of `dv/mutants/miter.sh` undecided. The ROM of m032 has not changed since its proof. `make mutants` takes all four from `dv/mutants/proved.txt` without proving them again, so a change to their modules needs `make mutant-miter` or `make mutant-proof` run again by hand. All five proofs of `doc/mutants.rst` passed again on the current RTL.
-- Lint waivers are the `verilator lint_off` regions in `rtl/` (85 `SYNCASYNCNET`, 45 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. 27 lint waivers have no reason written beside them: 22 `SYNCASYNCNET` at the start of assertion sections, where the reset that disables the assertions is the cause given at the 60 others, and five `UNUSEDSIGNAL` (`nen_channels` in `nen_pkg.sv`, `merge_flags` in `nen_lock_update.sv`, `magnitude` and `shifted` in `nen_lock_front.sv`, `aligned` in `nen_lock_post.sv`).
+- Lint waivers are the `verilator lint_off` regions in `rtl/` (69 `SYNCASYNCNET`, 42 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. At 66 assertion sections a `SYNCASYNCNET` waiver is placed because the reset that disables the assertions also counts as a synchronous use for Verilator, which reports it in some lint builds and not in others. `make lint` fails without each of six of them, and the other 60 have not been tried without theirs, so some may be unneeded.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `.ci/run` took 54 minutes on six processors for this release, and 44 minutes on four and, in an earlier version, 55 minutes on two before it, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
