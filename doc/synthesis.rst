@@ -1183,51 +1183,55 @@ Gate-level results
      - result
      - target
    * - reduced synthesis of ``nen_top``
-     - 816,402 cells, of which 134,375 flops, and 68 macros, 158,819 um2. Setup slack at WC +235.3 ps, hold at BC
+     - 784,041 cells, of which 128,331 flops, and 70 macros, 154,679 um2. Setup slack at WC +326.6 ps, hold at BC
        +28.7 ps (not judged before the clock tree)
      - ``make gate-netlist``
-   * - its run time and memory, ``NUM_CORES=1``
-     - 39 min (2,330 s), peak 3.3 GB
+   * - its run time, ``NUM_CORES=1``
+     - 33 min (1,988 s) of synthesis, 34 min for the target. Peak memory was not recorded
      - ``make gate-netlist``
    * - the rewrite of that netlist
-     - 681,959 gates and 134,375 flops, 597,523 nets folded in the flat form, 164 modules in the parts form.
-       30 s and 1.1 GB for each form
+     - 655,640 gates, 128,331 flops and 70 macros, 567,785 outputs folded in the flat form, 783,971 cells in 157
+       modules in the parts form. About 25 s for each form
      - ``make gate-netlist``
    * - the gate scenario on the RTL
-     - PASS: 32 dump records bit-exact, 993 checks, 6,524 core cycles (17.0 us) after the core reset, 0.5 s of
-       processor time
+     - PASS: 64 dump records and 2 acquisition records bit-exact, 3,527 checks, 25,068 core cycles (65.3 us) after
+       the core reset, 0.9 s of simulation
      - ``make gate-rtl``
+   * - the gate scenario on the netlist
+     - FAIL: the 64 dump records bit-exact (32 per channel, 15 nonzero loop updates each), then the first
+       acquisition record (bin record) differs from the model in the peak words of its bins. The run stops at core
+       cycle 24,979 after 14 s. Seeds 2 and 3 give the same record
+     - ``make gate-track``
+   * - its build
+     - Verilator 12.2 min at a peak of 4.85 GB, then 21.7 min to compile 567 MB of C++ in 481 files with two jobs.
+       34 min for the target
+     - ``make gate-track``
+   * - the netlist from X through reset in Icarus
+     - PASS: the 15 control outputs are 0 in reset, and they, the 45 stage flags and the 140 macro enable pins
+       are known in each of the 1,000 core cycles after it. 7.1 min in all (compile 4.7 min, simulation of 1,040
+       core cycles 2.2 min), peak 5.7 GB
+     - ``make gate-reset``
    * - the 50ms scenario on the RTL, 2 ms, on earlier sources
      - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 51 s of processor time
      - ``make gate-rtl GATE_SCENARIO=50ms``
-   * - the gate scenario on the netlist
-     - PASS: 32 dump records bit-exact (16 per channel), 993 checks, 6,524 core cycles (16.99 us) after the core
-       reset. Run 23 s at 51 MB
-     - ``make gate-track``
-   * - its build
-     - Verilator 12.5 min at a peak of 4.8 GB, then 26 min to compile 552 MB of C++ in 468 files with two jobs
-     - ``make gate-track``
-   * - the 50ms scenario on the netlist, 2 ms of four C/A channels, same build
-     - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles. Run 18 min (1,062 s of processor
-       time) at 52 MB
+   * - the 50ms scenario on the earlier reduced netlist (816,402 cells), 2 ms of four C/A channels
+     - PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles. Run 18 min at 52 MB
      - ``make gate-track GATE_SCENARIO=50ms``
-   * - the netlist from X through reset in Icarus
-     - PASS: the 15 control outputs are 0 in reset, and they, the 43 stage flags and the 136 macro enable pins
-       are known in each of the 1,000 core cycles after it. 6.4 min in all (compile 4 min at a peak of 5.9 GB,
-       simulation of 1,040 core cycles 1.7 min)
-     - ``make gate-reset``
 
-Three builds of the gate bench were made on this netlist. The first, of the flat form before folding, had
-reached 6.7 GB in Verilator after 9 minutes when the kernel's out-of-memory handler stopped it, as the machine's
-memory was full with other jobs. The second, with folding, left Verilator at 4.8 GB, but Verilator then joined the
-C++ files into one per build job, and the two compilers passed 3.5 GB each, so that build was stopped. The third is
-the one in the table, with the gate scenario in the bench. The out-of-memory handler stopped its Verilator process
-during the compilation, which that process only waited on, and the make it had started finished the compilation
-and the link. Both runs of that build were then started by hand with the target's arguments. ``gate-track`` now runs Verilator and make one after the other for this reason, and in that form it
-has not yet run on the reduced top.
+The netlist was synthesized from the RTL of commit 7a31be6, which is also the RTL of commit 835f208. Both gate-level
+runs used the netlist as written by that synthesis. ``gate-reset`` ran on the sources of commit fff2fe1 and
+``gate-track`` on those of commit 835f208, the first with the gate scenario in its current form. The RTL run of the
+gate scenario used the sources of commit 835f208.
 
-The reduced netlist was synthesized before the acquisition registers refused a job whose replica covers more than
-one code period. The gate scenario runs no acquisition job, and the reset check holds the register port idle.
+The gate-level failure is in the acquisition job alone. Every dump of both channels matches the model, so the
+lanes, the loop engine, the record rings and the AXI4 master agree with the RTL on this netlist. In the bin record
+the lags and bin numbers match, while the peak values of the netlist are 1 to 3% below those of the model (bin
+0 peak 0x1593aa against 0x164b28). The RTL of the same sources matches the model bit for bit, and the result does
+not change with the random initial state, so the difference is deterministic. The ``acq_small`` bench built on
+the macro models (``make test T=acq_small_macros``) passes with all 38 records of its 19 jobs bit-exact, 1,024-point
+jobs included, so the macro models and the falling-edge stage alone do not explain it. That leaves synthesis of the
+acquisition unit and the rewrite of its cells, which was compared with Yosys on two other units only. The fault was
+not located.
 
 The RTL elaborates at ``NEN_CFG_SMALL`` in slang, Yosys and Verilator. With 32 channels or fewer the lock registers
 hold a single map word, and Verilator runs out of memory on a variable part-select that writes it, so the lock
@@ -1248,6 +1252,4 @@ Runs not made:
   of the same sources from the start reached the same figures up to global routing and was in the second iteration
   of detailed routing (2,033 violations) when the machine time ran out, so the block has no routed figure.
 * ``make synth`` of the acquisition sub-units at ``NEN_CFG_SMALL`` (``nen_acq_fft`` and the RAM holders).
-* Both gate-level runs on the sources with the acquisition registers' replica check. ``make gate-track`` in its
-  current form (Verilator, then make) passed end to end on the gate scenario on the same netlist, with 32 dump records
-  bit-exact (40 min with the build, peak 4.9 GB).
+* ``make gate-track GATE_SCENARIO=50ms`` on the current netlist.

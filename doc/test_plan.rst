@@ -354,7 +354,8 @@ The verification means that the requirements name are checked as follows.
        stage flag and every macro enable known.
    * - The synthesized netlist passes one top-level test
      - ``make gate-track`` (the ``top_gate`` scenario on the ``NEN_CFG_SMALL`` netlist, which ``make gate-rtl`` runs
-       on the RTL). It passes, every dump record bit-exact (synthesis chapter, section Gate-level checks).
+       on the RTL). On the current netlist it passes every dump record and fails at the first acquisition record
+       (synthesis chapter, section Gate-level results).
    * - Core at 384 MHz on ASAP7, every net routed with no DRC violation and no negative setup or hold slack at the
        slow and fast corners
      - ``make pnr BLOCK=<unit>`` for the units laid out and ``make synth`` for the full design (setup only), as the
@@ -399,7 +400,8 @@ Unit tests
    * - ``common_ram_asap7``
      - Both wrappers tiled onto every ASAP7 macro model in width and depth.
    * - ``code_ram_macros``, ``code_fill_macros``, ``smem_ring_macros``, ``lane_macros``, ``lane_unit_macros``,
-       ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``
+       ``loop_unit_macros``, ``lock_unit_macros``, ``epoch_unit_macros``, ``dma_cmdq_macros``, ``dma_rings_macros``,
+       ``acq_small_macros``
      - The bench without the suffix, built with ``NEN_ASAP7_MACROS`` on the macro models, so the RAM wrappers'
        falling-edge stage and its assertions see the unit's own traffic. Each prints the same check counts as its
        behavioural build.
@@ -626,18 +628,29 @@ Unit tests
        it fills: a 7-chip G1 code (1 + x^2 + x^3) in scalar mode on band 0 (+100 ppm), and the same sequence
        reversed as a memory code, loaded through the code RAM window, in hybrid mode on band 1 (-100 ppm). Both run
        at 10.23 Mchip/s from chip 6, so each channel dumps every 33 samples. Every dump that the lane and loop
-       models close in block 0 must be in host memory, bit-exact, with no record beyond them, at least one per whole
-       code period and one period apart within two samples. From the second dump on the prompt must stand above
-       early, late and four times the noise tap. The front-end, ring and loop counters must show no drop, gap,
-       overrun or stale dump. Every dump of block 0 carries the overflow flag and is invalid, because the front end
-       drops the first entries while its FIFO leaves reset and fills their indices with overflow samples, and a dump
-       takes the flags of its block. The loop engine therefore sees zero discriminators, so its arithmetic is not
-       checked here beyond the wait for each update. On the RTL at ``NEN_CFG_SMALL`` it passes with 32 dump records
-       (16 per channel) and 993 checks, and ends 6,524 core cycles (17.0 us) after the core reset, in 0.5 s of
-       simulation (``make gate-rtl``), and with the same figures at the default configuration, on channels 0 and 36,
-       in 0.7 s (``make test T=top_gate``).
-       No acquisition job is run. A 1,024-point capture takes at least 1,025 ring samples, so it ends in block 2,
-       32 us after the bands start.
+       models close in blocks 0 and 1 must be in host memory, bit-exact, with no record beyond them, at least one
+       per whole code period and one period apart within two samples. From the second dump on the prompt must
+       stand above early, late and four times the noise tap. The front-end, ring and loop counters must show no
+       drop, gap, overrun or stale dump.
+
+       The dumps of block 0 are invalid, because the front end drops the first entries while its FIFO leaves
+       reset and fills their indices with overflow samples, and a dump takes the flags of its block. Every dump of
+       block 1 after its first code period must be valid, with a nonzero prompt Q and early and late powers apart,
+       so the loop engine works on nonzero discriminators. The dumps read from host memory are also run through a
+       loop model of their own, and each channel must get at least one update with a nonzero correction.
+
+       Band 0 also carries GPS L1 C/A PRN 5 at 70 dB-Hz and +2.5 kHz, which one acquisition job searches at the
+       same time: 1,024 points at 45 points per microsecond captured from block 1 (the capture ends in block 3),
+       one coherent block, three bins 20 kHz apart centred on the signal, and the replica started on the signal's
+       first whole chip. Both records of the job must match the acquisition model bit for bit, except the sequence
+       number and the search cycles. The result must be a detection in the middle bin within one chip (46 points)
+       of the lag that the generated code phase gives.
+
+       On the RTL at ``NEN_CFG_SMALL`` it passes with 64 dump records (32 per channel), 2 acquisition records and
+       3,527 checks, and ends 25,068 core cycles (65.3 us) after the core reset, in 0.9 s of simulation
+       (``make gate-rtl``). Each channel gets 15 nonzero updates, with carrier corrections of at most 247 and 133
+       (2^-32 cycle per sample). The acquisition peak lies at lag 29 against 34 from the generated code phase, and
+       the search takes 7,957 cycles.
    * - ``top_gate_wrap``
      - The same scenario with ``+window_wrap``, where the channels start on chips 2 and 1, below WindowBehind, so
        the first chip of each chip window lies in the previous code period and the bench configures the generator

@@ -10,7 +10,7 @@ slave.
 
 This is release 1.0. For it `.ci/run` passed on a clean clone of these sources (lint, 76 tests with the one listed
 failure, elaboration, the CI proofs, the mutants and coverage, Building and testing), and two more acquisition blocks
-were laid out. The long runs, the full-design synthesis and the gate-level run were not repeated on these sources, so
+were laid out. The long runs and the full-design synthesis were not repeated on these sources, so
 their figures name the sources they ran on, and every miss and open item is under Known issues.
 
 ```
@@ -85,8 +85,8 @@ four C headers pass at the top level against the models (`top_cmds`, `top_time`,
 `top_50ms`, `top_epoch`, `regs_map`). Every top-level test is a scenario of one shared bench (`dv/tb/top_env`) with
 one Verilator build. The acquisition unit takes its transform and snapshot sizes from the configuration struct, and
 at `NEN_CFG_SMALL` runs 1,024-point jobs bit-exact and refuses larger ones (`acq_small`). A short scenario for the
-gate-level run checks two short codes loaded by software, one per band, over the first block, every dump bit-exact
-(`top_gate`), also with both channels started below WindowBehind (`top_gate_wrap`). A start on a lane that holds an
+gate-level run checks two short codes loaded by software, one per band, over the first two blocks, every dump
+bit-exact and those of the second block valid, with a 1,024-point acquisition job on a C/A signal beside them (`top_gate`), also with both channels started below WindowBehind (`top_gate_wrap`). A start on a lane that holds an
 epoch cut by a second epoch commit, with the measurement ring out of room, is granted within the lane chapter's bound
 (`top_hold`). `make cdc` checks on the RTL
 that each sample clock stays in its own domain up to the front-end FIFOs. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
@@ -105,7 +105,7 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, also at the top level (`top_time`, `top_epoch`, the commit cycles fitted within their register writes), laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, also at the top level (`top_axi`, `top_cmds`), bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, every register of the four headers at the top level (`regs_map`), interrupt lines 1 to 5 raised and cleared at the top and line 0 only raised, both laid out on ASAP7 |
-| `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` in the last `.ci/run`, synthesized whole with no negative setup slack at WC, both before the acquisition bin table moved into a RAM, reduced netlist passing the gate scenario and the 50ms slice |
+| `nen_top` | two bands, six lanes, register slices on every lane crossing, the shared units, four register windows, six interrupt lines | built, every top-level scenario passing except `top_notch_near` in the last `.ci/run`, synthesized whole with no negative setup slack at WC, both before the acquisition bin table moved into a RAM, reduced netlist passing the reset check and failing the gate scenario at its acquisition record, the earlier one passing the 50ms slice |
 
 ## Documents
 
@@ -203,11 +203,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +435.0, +470.2, +386.4, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
 | line and branch coverage of `rtl/` by 65 of the 66 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,435 line points, 99.1% of 1,770 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
-| the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels, block 0 of both bands), the reference for the gate-level run | 32 dump records bit-exact (16 per channel), 993 checks, 6,524 cycles (17.0 us) after reset, 0.5 s of simulation | | `make gate-rtl` |
-| `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 816,402 cells (68 macros), +235.3 ps (39 min at `NUM_CORES=1`, peak 3.3 GB) | no negative slack at 2.604 ns | `make gate-netlist` |
-| that netlist from X through reset in Icarus | the 15 control outputs, the 43 RAM stage flags and the 136 macro enable pins known in each of 1,000 core cycles after reset | every control output known | `make gate-reset` |
-| that netlist on the shared bench's gate scenario in Verilator (two channels, 7-chip codes) | PASS: 32 dump records bit-exact, 993 checks, 6,524 core cycles after reset. Build 38 min (Verilator 4.8 GB), run 23 s | every dump record bit-exact against the C model | `make gate-track` |
-| that netlist on the 50ms scenario in Verilator, 2 ms of four C/A channels | PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 18 min | every dump record bit-exact against the C model | `make gate-track GATE_SCENARIO=50ms` |
+| the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels over blocks 0 and 1 of both bands, one 1,024-point acquisition job), the reference for the gate-level run | 64 dump records (32 per channel) and 2 acquisition records bit-exact, 3,527 checks, 25,068 cycles (65.3 us) after reset, 0.9 s of simulation | | `make gate-rtl` |
+| `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 784,041 cells (70 macros), +326.6 ps (33 min of synthesis at `NUM_CORES=1`) | no negative slack at 2.604 ns | `make gate-netlist` |
+| that netlist from X through reset in Icarus | the 15 control outputs, the 45 RAM stage flags and the 140 macro enable pins known in each of 1,000 core cycles after reset (7.1 min, peak 5.7 GB) | every control output known | `make gate-reset` |
+| that netlist on the shared bench's gate scenario in Verilator (two channels, 7-chip codes, one 1,024-point acquisition job) | FAIL: 64 dump records bit-exact, then the first acquisition record differs in its bin peaks at cycle 24,979. Build 34 min (Verilator 4.85 GB), run 14 s | every record bit-exact against the C model | `make gate-track` |
+| the earlier reduced netlist (816,402 cells) on the 50ms scenario in Verilator, 2 ms of four C/A channels | PASS: 7 dump records bit-exact, 0 dropped, 256 checks, 854,934 core cycles, 18 min | every dump record bit-exact against the C model | `make gate-track GATE_SCENARIO=50ms` |
 | cells after synthesis: lock, context control (`nen_chctx`), correlator (`nen_corr`), scheduler, channel registers, epoch | 55,270, 46,924, 38,265, 35,120, 26,363, 23,415 | | `make synth SYNTH_BLOCKS=<unit>` |
 | cells of one lane by sub-unit, hierarchical synthesis | see `doc/synthesis.rst` | | `make synth SYNTH_BLOCKS=nen_lane` with `SYNTH_HIERARCHICAL=1` |
 
@@ -277,8 +277,8 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
 - Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), five acquisition sub-units (`nen_acq_wipe`, `nen_acq_record`, `nen_acq_capture`, `nen_acq_regs`, `nen_acq_spec`). The lane's two output FIFOs (about 17,700 cells) and `nen_time_entry` have no build file of their own and sit in no laid-out block, and the flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
-- The reduced `nen_top` netlist of `make gate-reset` and `make gate-track` (816,402 cells) was synthesized before the acquisition registers' replica period check, and neither gate-level run starts an acquisition job. `make gate` on the committed recipe passed `gate-reset`, and `make gate-track` then passed end to end on the gate scenario (32 dump records bit-exact, 40 min with the build, peak 4.9 GB); the 2 ms 50ms slice on gates was run from a build that an out-of-memory kill had interrupted and that its own make finished.
-- Every dump of `top_gate` lies in block 0, which begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset, so every dump is invalid and the loop engine sees zero discriminators. Its filter arithmetic is therefore not checked by the gate-level scenario. A run into block 1 would check it, but block 1 is published only 21.3 us after the bands start, past the scenario's aim of 20 us after reset. The scenario runs no acquisition job, because a 1,024-point capture ends in block 2.
+- `make gate-track` fails on the reduced `nen_top` netlist (784,041 cells, synthesized from the RTL of commit 7a31be6, run on the sources of commit 835f208). The 64 dump records of `top_gate` are bit-exact, but the first record of its 1,024-point acquisition job differs from the C model in the peak values of its bins (bin 0 peak 0x1593aa seen, 0x164b28 expected), with lags and bins equal, for every seed tried. The RTL passes the same scenario, and `acq_small_macros` shows the acquisition unit bit-exact on the macro models, so the fault lies in synthesis of the acquisition unit or in the netlist rewrite, and it was not located. `make gate-reset` passes on the same netlist.
+- The dumps of `top_gate` in block 0 are invalid, because that block begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset. The block 1 dumps are valid and give the loop engine nonzero discriminators, but the largest carrier correction is 247 (2^-32 cycle per sample), small enough that a later dump need not change with it, so an error in the low bits of an update could pass the scenario.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 378,363 to 299,852 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine (144,169 cells at full size, not synthesized alone at `NEN_CFG_SMALL`) is past the 40,000 cells of one layout. The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
