@@ -244,7 +244,7 @@ and the two misses are listed under known issues.
 | `nen_lock_post` | `make pnr BLOCK=nen_lock_post` | +845.6 / +1,228.7 | +39.6 / +28.9 | 0, 0 | 6,553 cells, 7,384 after the flow. Also inside `nen_lock_core`. |
 | `nen_epoch` | `make pnr BLOCK=nen_epoch` | +186.6 / +582.6 | +65.1 / +30.6 | 0, 0 | Fourth attempt. |
 | `nen_time` | `make pnr BLOCK=nen_time` | +913.4 / +1,359.2 | +51.0 / +19.4 | 0, 0 | |
-| `nen_time_entry` | not routed | | | | No build file of its own (second top of `rtl/nen_time.f`). It is placed in `nen_top`, outside every routed block. |
+| `nen_time_entry` | `make pnr BLOCK=nen_time_entry` | +816.1 / +1,472.4 | +70.8 / +37.4 | 0, 0 | 5,156 cells, 6,721 after the flow, die 2,226 um2 at 46%. |
 | `nen_dma` | `make pnr BLOCK=nen_dma` (miss) | +231.7 after clock tree synthesis | +26.7 after clock tree synthesis | not routed | Both attempts stopped in global routing. The second had its pins at one track on M4 to M7 and an overflow of 3,573 along the die edge of the record, lane status and dump inputs. Slack is the worst over both corners with placement parasitics. |
 | `nen_regs` | `make pnr BLOCK=nen_regs` | +1,404.0 / +1,769.1 | +60.1 / +37.4 | 0, 0 | |
 | `nen_regs_chan` | `make pnr BLOCK=nen_regs_chan` | +892.5 / +1,655.4 | +53.0 / +36.5 | 0, 0 | Second attempt. |
@@ -253,11 +253,11 @@ and the two misses are listed under known issues.
 | `nen_acq_fft_stage` | `make pnr BLOCK=nen_acq_fft_stage` | +1,378.6 / +1,758.3 | +82.5 / +49.5 | 0, 0 | 1,557 cells, 1,686 after the flow. Built at its default parameters (one-word delay, no rotation), which is the first stage of the inverse transform. |
 | `nen_acq_ncoh` | `make pnr BLOCK=nen_acq_ncoh` | +412.2 / +602.7 | +30.9 / +25.0 | 0, 0 | 5,889 cells and 4 macros, 9,499 after the flow. |
 | `nen_acq_coh` | `make pnr BLOCK=nen_acq_coh` | +251.3 / +519.1 | +56.2 / +21.1 | 0, 0 | 7,208 cells and 20 macros, 11,003 after the flow. |
-| `nen_acq_wipe` | not routed | | | | 7,301 cells and 4 macros. Not run (machine time). |
+| `nen_acq_wipe` | `make pnr BLOCK=nen_acq_wipe` | +416.9 / +585.8 | +62.8 / +27.2 | 0, 0 | 7,394 cells and 4 macros, 10,322 after the flow, die 31,743 um2 at 41%. Worst setup from `snap_we_i` into the snapshot RAM's falling-edge address stage, in half a period. |
 | `nen_acq_replica` | `make pnr BLOCK=nen_acq_replica` | +1,022.3 / +1,591.1 | +59.5 / +25.9 | 0, 0 | 7,604 cells, 9,116 after the flow, die 3,293 um2 at 43%. |
-| `nen_acq_record` | not routed | | | | 8,173 cells. Not run (machine time). |
-| `nen_acq_capture` | not routed | | | | 9,581 cells at `NEN_CFG_SMALL`. Not run (machine time). |
-| `nen_acq_regs` | not routed | | | | 10,687 cells at `NEN_CFG_SMALL`. Not run (machine time). |
+| `nen_acq_record` | `make pnr BLOCK=nen_acq_record` | +1,020.0 / +1,485.1 | +71.3 / +41.9 | 0, 0 | 8,651 cells, 10,185 after the flow, die 3,160 um2 at 44%. |
+| `nen_acq_capture` | `make pnr BLOCK=nen_acq_capture` | +811.5 / +1,220.6 | +66.8 / +30.6 | 0, 0 | 9,581 cells at full size, 11,394 after the flow, die 3,494 um2 at 44%. |
+| `nen_acq_regs` | `make pnr BLOCK=nen_acq_regs` | +863.3 / +1,577.6 | +58.7 / +36.6 | 0, 0 | 12,555 cells at full size, 15,465 after the flow, die 5,181 um2 at 44%. |
 | `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
 | `nen_acq_peak` | `make pnr BLOCK=nen_acq_peak` | +738.7 / +753.8 | +55.7 / +30.4 | 0, 0 | 5,462 cells and 2 macros, 6,548 after the flow, die 3,709 um2 at 43%. Worst setup from `read_bin_i` into the bin table's falling-edge address stage, in half a period. |
 | `nen_top` | not routed | | | | 1,455,847 cells, too large for one layout. `make synth` gives +60.7 ps setup at WC. |
