@@ -650,12 +650,14 @@ Unit tests
        3,527 checks, and ends 25,068 core cycles (65.3 us) after the core reset, in 0.9 s of simulation
        (``make gate-rtl``). Each channel gets 15 nonzero updates, with carrier corrections of at most 247 and 133
        (2^-32 cycle per sample). The acquisition peak lies at lag 29 against 34 from the generated code phase, and
-       the search takes 7,957 cycles.
+       the search takes 7,957 cycles. At the default configuration, on channels 0 and 36, it passes with the same
+       records and 3,532 checks, ends 25,110 core cycles (65.4 us) after the core reset and takes 3.0 s of simulation,
+       with a search of 7,996 cycles (``make test T=top_gate``).
    * - ``top_gate_wrap``
      - The same scenario with ``+window_wrap``, where the channels start on chips 2 and 1, below WindowBehind, so
        the first chip of each chip window lies in the previous code period and the bench configures the generator
-       state of that period. It passes with 30 dump records (15 per channel) and 947 checks, and ends 6,425 core
-       cycles (16.73 us) after the core reset (``make test T=top_gate_wrap``).
+       state of that period. It passes with 62 dump records (31 per channel), 2 acquisition records and 3,495
+       checks, and ends 25,103 core cycles (65.4 us) after the core reset (``make test T=top_gate_wrap``).
    * - ``top_cmds``, ``top_time``, ``top_axi``, ``top_reset``, ``top_r1``, ``top_50ms``
      - One top-level bench with a scenario each: commands at named samples (R3), PPS and events against a time-base
        model (R12), AXI backpressure and an error response, each reset alone in mid-traffic (R2), the update latency
