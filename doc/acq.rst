@@ -807,8 +807,8 @@ snapshot. The requirement is agreement in at least 98% of the 500 trials.
      - 496 (99.2%)
      - at least 98% of 500
 
-This run was made before the second-peak rule of the best bin, the replica period check and the bin table RAM, and
-the 500 trials have not been run on the current sources.
+The run was made on the sources of this release with the second-peak rule of the best bin, the replica period check
+and the bin table RAM, and took 70 minutes with three processes. The acquisition unit has not changed since.
 
 The four disagreements (trials 161, 239, 435 and 496) all lie where the float ratio is within 3% of the threshold
 (3.459 to 3.593 against 3.5). In each the fixed-point ratio differs from the float one by 3 to 6%, three times

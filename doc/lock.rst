@@ -464,7 +464,7 @@ and the five pairs of one 1 ms and one 20 ms signal run as separate processes. W
 signals share one band, which measures what the other signals cost. The chain places the noise tap by the rule
 above, and so does the RTL run of ``top_lock``, although its two-dump windows are checked bit-exact against the
 reference and not for accuracy. The five chain processes of ``make top-lock-long`` took
-7.5 minutes each, run on the ``top_lock`` build of ``make test`` (the same Verilator options). The run of the ten
+4 to 5 minutes each on the target's own build, beside the RTL run. The run of the ten
 signals in one band with the noise tap at a null used the bench's chain task compiled without the RTL.
 
 .. list-table::
@@ -537,5 +537,6 @@ signals in one band with the noise tap at a null used the bench's chain task com
      -
    * - ``make top-lock-long``, ``top_lock +long``: bit sync and extracted bits on 50 bit/s data
      - passed: 80 ms of samples, 5 data-bit records bit-exact against the lock reference, 3 extracted bits equal to
-       the generated bits, 5,785 checks, in 66 minutes on the current sources
+       the generated bits, 5,785 checks, in 81 minutes on a loaded machine (sources of this release before its last
+       three changes, test plan, section Long runs)
      -

@@ -439,8 +439,8 @@ within a chip of the generated code phase. The test also checks the status and `
 Each test runs with ``make test T=name``. ``make top-r1`` runs 20 ms of the update latency measurement
 (1,512 updates, the worst dispatched 1,206 cycles after its dump against 3,840). ``make top-50ms`` runs the
 all-channel test for 50 ms with band 1 at -100 ppm and at +100 ppm, and each run keeps 2,700 dump records bit-exact
-with no sample dropped. Both long runs were made before the lane's start hold behind epochs and the registered late
-check of the context control, and neither has been run on the current sources. ``top_axi`` and ``top_time`` pass as
+with no sample dropped. Both long runs were made on the sources of this release before its last three changes (test
+plan, section Long runs). ``top_axi`` and ``top_time`` pass as
 well.
 Epoch record sets (``top_epoch``), lock detection with data-bit records (``top_fe``, ``make top-lock-long``) and the
 acquisition target with its cycle count (``make top-acq``) are also run at the top level, as the test plan gives

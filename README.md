@@ -60,11 +60,11 @@ The full table with every figure is under Measured results, each with the make t
 
 | Target | Measured | Make target |
 | --- | --- | --- |
-| no sample dropped over 50 ms, all 72 channels with six correlators, sample clocks 100 ppm off | 0 dropped and 2,700 dump records bit-exact in each 50 ms run (band clocks at +100 and -100 ppm, and both at +100 ppm), on the sources before the lane's start hold behind epochs and the registered late check; 0 dropped and 112 records bit-exact over the 2 ms slice on the current sources | `make top-50ms`, `make test T=top_50ms` |
-| one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums, searched in at most 2.0 million cycles | 848,410 cycles on the unit; 848,371 at the top on the sources before the bin table RAM | `make test T=acq_unit`, `make top-acq` |
-| decisions agree with a NumPy float search in at least 98% of 500 trials | 496 of 500 (99.2%), on the sources before the second-peak rule and the replica period check | `make acq-trials` |
+| no sample dropped over 50 ms, all 72 channels with six correlators, sample clocks 100 ppm off | 0 dropped and 2,700 dump records bit-exact in each 50 ms run (band clocks at +100 and -100 ppm, and both at +100 ppm); 0 dropped and 112 records bit-exact over the 2 ms slice | `make top-50ms`, `make test T=top_50ms` |
+| one C/A PRN, 41 bins, 2,048 points, ten 1 ms sums, searched in at most 2.0 million cycles | 848,410 cycles on the unit; 848,371 at the top | `make test T=acq_unit`, `make top-acq` |
+| decisions agree with a NumPy float search in at least 98% of 500 trials | 496 of 500 (99.2%) | `make acq-trials` |
 | code and carrier jitter within 1 dB of theory, 45 dB-Hz, 15 Hz PLL, 1 Hz DLL | carrier -0.11 dB, code -0.26 dB, 8 channels of 2,000 dumps pooled | `make test T=loop_jitter` |
-| every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms on the sources before the start hold; 710 cycles (1.8 us) over 2 ms on the current sources | `make top-r1`, `make test T=top_r1` |
+| every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms; 710 cycles (1.8 us) over the 2 ms slice | `make top-r1`, `make test T=top_r1` |
 | no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
 | PPS within one core cycle of its instant, error word exactly the residual | every edge cycle and residual equal to a cycle-by-cycle reference on the unit, and to the time-base model at the top with each commit cycle fitted within its register write | `make test T=time_pps`, `make test T=top_time` |
 | 384 MHz at the slow corner | `nen_top` synthesized whole with +107.0 ps setup at WC (before the bin table RAM); 19 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; 7 sub-units not run and 2 pieces without a build file of their own (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
@@ -172,16 +172,20 @@ machine.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures.
+Each figure names the make target that measured it. Targets are the requirements' figures. The five long runs
+(`make top-acq`, `make acq-trials`, `make top-r1`, `make top-50ms`, `make top-lock-long`) ran on the sources of this
+release before its last three changes: the RAM wrapper inputs of the epoch gatherer, status FIFO and record rings
+taken from registers, the lane's output FIFOs moved into their own sub-unit (`nen_lane_out`), and three lock unit
+signals narrowed (proved equal to the old ones). Their slices in `make test` ran on the final sources.
 
 | Figure | Measured | Target | Target that measures it |
 | --- | --- | --- | --- |
 | acquisition search, one C/A PRN, 41 bins, 2,048 points, ten 1 ms non-coherent sums, end of capture to result record | 848,410 cycles | at most 2,000,000 | `make test T=acq_unit` |
-| the same job at the top level, all 41 bins and ten sums, pushed through the registers, records bit-exact | 848,371 search cycles in the result record (37.5 min with the build, peak 3.1 GB), last run before the bin table moved into its RAM wrapper, not run on the current sources | at most 2,000,000 | `make top-acq` |
-| acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%), last run before the second-peak rule of the best bin and the replica period check, not run on the current sources | at least 98% of 500 | `make acq-trials` |
+| the same job at the top level, all 41 bins and ten sums, pushed through the registers, records bit-exact | 848,371 search cycles in the result record, 848,389 from the last status read that showed the capture to the record write (39 min with the build, run 11 min) | at most 2,000,000 | `make top-acq` |
+| acquisition decisions agreeing with the NumPy float search, second peak in the best bin, every record bit-exact against the model | 496 of 500 trials (99.2%), 261 detected by the RTL (70 min with three processes) | at least 98% of 500 | `make acq-trials` |
 | lock C/N0 estimate, 30 to 50 dB-Hz at 1 ms and 20 ms, worst error over 90 windows | 0.53 dB | 1 dB (lock chapter) | `make test T=lock_unit` |
 | lock C/N0 on the model chain from the IF generator, each signal alone in its band, 30 to 50 dB-Hz, windows of 4,096 dumps at 1 ms and 512 at 20 ms | worst 0.41 dB (0.24 dB at 1 ms) | 1 dB (lock chapter) | `make top-lock-long` |
-| bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records and 405 dump records bit-exact (66 min, 20 MB) | | `make top-lock-long` |
+| bit sync and data bits at the top level, 50 bit/s on a 50 dB-Hz C/A signal, 80 ms, noise taps at the autocorrelation nulls of each PRN | 3 extracted bits equal to the generated bits, 5 data-bit records and 405 dump records bit-exact (81 min on a loaded machine, 24 MB) | | `make top-lock-long` |
 | notch under a CW tone at 35.8 dB J/S 700 kHz from the carrier, prompt power after convergence against a clean run | -0.30 dB | within 1 dB (front-end chapter) | `make test T=top_notch` |
 | the same with the tone 250 kHz from the carrier | -1.63 dB | within 1 dB (front-end chapter) | `make test T=top_notch_near` |
 | lane cycles per block period, twelve contexts all dumping | 3,591 | 3,840 budget, 4,095 available at +100 ppm | `make test T=lane_unit` |
@@ -191,9 +195,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | longest command push, 56 commands waiting on eight channels, a stop commit and both bands reset in the cycle the push is accepted | 380 cycles from acceptance to `b_valid` | at most 433 (interface chapter) | `make test T=top_iface_fe` |
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
-| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, last run before the lane's start hold behind epochs and the registered late check, not run on the current sources | no sample dropped over 50 ms | `make top-50ms` |
+| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, 65,178 checks (55 min each, side by side) | no sample dropped over 50 ms | `make top-50ms` |
 | the same over 2 ms, band 0 at +100 ppm and band 1 at -100 ppm | 112 dump records bit-exact, 0 samples dropped, 0 records dropped | no sample dropped | `make test T=top_50ms` |
-| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), last run before the lane's start hold behind epochs and the registered late check, not run on the current sources | within 10 us (3,840 cycles) | `make top-r1` |
+| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), 1,512 dumps bit-exact (26 min) | within 10 us (3,840 cycles) | `make top-r1` |
 | the same over 2 ms (216 updates, each at its dump sample) | 710 cycles (1.8 us) | within 10 us (3,840 cycles) | `make test T=top_r1` |
 | carrier jitter, 45 dB-Hz, 10 ms, 15 Hz PLL, 8 channels of 2,000 dumps pooled | 0.02152 rad, -0.11 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
@@ -279,7 +283,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it), and interrupt line 0 is checked high after a PPS edge in `top_time` but not low after its clear (lines 1 to 5 are checked both ways).
 - Some outcomes of the interface chapter are checked by no completed test run: an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), and interrupt line 0 low after its clear are checked by `top_iface_time`, which has not passed (next item), and the `NEN_CFG_SMALL` limits other than those of acquisition are checked by no test. `top_iface_fe` checks the other outcomes that were listed here, with two limits. The ports do not show which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433).
 - `top_iface_time` stopped in its only run, in the first `EVENT_CTRL` trial, on the `TwoCycleDelay` assertion of the event synchronizer, because the bench moved `event_i` in the time step of a rising clock edge. The bench now moves the pin at a falling edge, but no run of it is recorded, so it stays in `dv/known_failures.txt` until it has run.
-- The four long runs of the measured results have not been run on the current sources. `make top-50ms` and `make top-r1` were last run before the lane's start hold behind epochs and the registered late check of the context control, `make acq-trials` before the second-peak rule of the best bin and the replica period check, and `make top-acq` before the bin table of the peak search moved into its RAM wrapper. Their slices in `make test` (`top_50ms`, `top_r1`, `acq_trials`, `top_acq`) passed before the bin table change, and no later run of them is recorded.
+- The five long runs (`make top-acq`, `make acq-trials`, `make top-r1`, `make top-50ms`, `make top-lock-long`) ran on the sources of this release before the RAM wrapper inputs of the epoch gatherer, status FIFO and record rings were taken from registers, the lane's output FIFOs moved into `nen_lane_out` and three lock unit signals were narrowed. A second run of `make top-acq`, `make top-r1` and `make top-50ms` on the final sources lost its build to the kernel's out-of-memory handler and was not repeated. Their slices in `make test` and every unit test of the changed units ran on the final sources.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
@@ -289,7 +293,6 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 367,940 cells at full size (`make synth SYNTH_BLOCKS=nen_acq`) to 268,814 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine is past the 40,000 cells of one layout at both sizes (144,169 cells at full size, 98,690 at `NEN_CFG_SMALL` by `make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`). The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
-- `make top-acq` and `make top-lock-long` were run from one long build that `make top-acq` made before the bin table moved into its RAM wrapper, the lock runs started with the target's exact arguments on that build rather than through the target. Each top-level long target builds the bench again, because Verilator takes the test's own `tb.f` on its command line as a change, although the build folder is shared.
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of eleven unit benches, among them `acq_small_macros` with the acquisition unit at `NEN_CFG_SMALL`. Every other bench, the top level and the acquisition unit at its default size included, runs the behavioral arrays, which have no stage.
 - The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter), and no recovery check of those flags has been run. `make gate-reset` shows them known after a reset from X on the reduced netlist.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
