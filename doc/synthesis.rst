@@ -513,15 +513,11 @@ layout, so it goes as its two sub-units, and the lock unit (about 55,000 cells) 
      - 367,940 at full size, 268,814 at ``NEN_CFG_SMALL``
 
 The lane's code generator is laid out as ``nen_code``. The lane's two output FIFOs (``u_dumps`` and ``u_latches``,
-about 17,700 cells) sit in the lane's own logic and belong to neither sub-unit, so they are not laid out. The only
-build file that holds them at their real widths is ``rtl/nen_lane.f``, the whole lane, which stays past 40,000 cells
-at ``NEN_CFG_SMALL`` (its sub-units alone add up to about 80,000). Both are ``nen_fifo_sync`` of four entries, at
-two different types (``dump_t`` and ``epoch_latch_t``), and no build file of that module can hold them:
-
-* The flow's top-level override (slang's ``-G``, fed from ``VERILOG_TOP_PARAMS``) sets value parameters only. With
-  ``-G data_t=nen_pkg::dump_t`` both slang and Yosys's ``read_slang`` kept the 32-bit default without a message.
-* Defaults can match one of the two instances at most, and ``rtl/nen_common.f`` lints and elaborates the FIFO at its
-  defaults, without ``nen_pkg``. A default of ``dump_t`` would change that build.
+``nen_fifo_sync`` of four entries at the types ``dump_t`` and ``epoch_latch_t``) sit in their own sub-unit,
+``nen_lane_out``, which takes ``CFG`` and has its own build file (18,002 cells after synthesis in the first step of
+its layout). A build file of ``nen_fifo_sync`` alone cannot hold them, because the flow's top-level override
+(slang's ``-G``, fed from ``VERILOG_TOP_PARAMS``) sets value parameters only, and with ``-G data_t=nen_pkg::dump_t``
+both slang and Yosys's ``read_slang`` kept the 32-bit default without a message.
 
 A lane sub-unit that holds the two FIFOs and takes ``CFG``, like ``nen_corr`` and ``nen_chctx``, would give them a
 build file of their own. It has not been made.
@@ -835,6 +831,54 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 55.7 and 30.4
      - 0, 0
      - 43 min, peak not recorded
+   * - ``nen_acq_record``
+     - 8,651
+     - 10,185
+     - 3,160 um2, 44%
+     - 1,020.0 and 1,485.1
+     - 71.3 and 41.9
+     - 0, 0
+     - 23 min, 3.5 GB
+   * - ``nen_acq_capture``
+     - 9,581
+     - 11,394
+     - 3,494 um2, 44%
+     - 811.5 and 1,220.6
+     - 66.8 and 30.6
+     - 0, 0
+     - 37 min, 3.7 GB
+   * - ``nen_acq_regs``
+     - 12,555
+     - 15,465
+     - 5,181 um2, 44%
+     - 863.3 and 1,577.6
+     - 58.7 and 36.6
+     - 0, 0
+     - 49 min, 5.2 GB
+   * - ``nen_acq_wipe``
+     - 7,394 (4 macros)
+     - 10,322
+     - 31,743 um2, 41%
+     - 416.9 and 585.8
+     - 62.8 and 27.2
+     - 0, 0
+     - 73 min, 6.1 GB
+   * - ``nen_time_entry``
+     - 5,156
+     - 6,721
+     - 2,226 um2, 46%
+     - 816.1 and 1,472.4
+     - 70.8 and 37.4
+     - 0, 0
+     - 31 min, 2.6 GB
+   * - ``nen_code_ram``, fourth attempt
+     - 3,417 (16 macros)
+     - 6,266
+     - 30,356 um2, 41%
+     - 592.7 and 948.4
+     - 71.3 and 32.7
+     - 0, 0
+     - 46 min, 7.2 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -850,6 +894,16 @@ the peak search's bin table moved into a RAM, which does not touch the replica. 
 not recorded. ``nen_acq_peak`` was routed at ``NUM_CORES=2`` on the current sources, and its worst setup path runs
 from ``read_bin_i`` into the bin table's falling-edge address stage (``u_table.g_macro.ram_raddr_q``), in half a
 period.
+
+The six rows from ``nen_acq_record`` down were routed at ``NUM_CORES=2`` on the sources of this release, with up to
+three layouts, a full-design synthesis, the long runs and the simulation builds sharing the machine, so their run
+times include the wait for the one detailed route at a time. ``nen_acq_capture`` and ``nen_acq_regs`` were laid out
+at full size. The worst setup paths: ``nen_acq_record`` from its state register into the record output,
+``nen_acq_capture`` from ``published_block_i`` into the ring request, ``nen_acq_regs`` from the staging registers
+into the job queue, ``nen_acq_wipe`` from ``snap_we_i`` into the snapshot RAM's falling-edge address stage in half a
+period, ``nen_time_entry`` from the sample input into its difference register, and ``nen_code_ram`` from the
+write-data stage into a macro in half a period, as in its third attempt. The code RAM's fourth attempt is the first
+with the stage inside the RAM wrapper.
 
 The rows from ``nen_lock_post`` down were run on the sources in which the context control registers its late check
 ahead of the context RAM arbiter, with the build files of the lock sub-units and the FFT stage, and none of their
@@ -1166,8 +1220,9 @@ behind ``dv/gate/nen_top.sv``, which carries the top's parameters and ports, and
 which sets its configuration to ``NEN_CFG_SMALL``. Two runs make up the target:
 
 * ``gate-track`` runs a scenario of the shared bench in Verilator, by default ``gate`` (``GATE_SCENARIO``), which
-  tracks a 7-chip code on each band over block 0 and compares every dump record that the netlist's AXI4 master
-  writes into host memory with the C model, bit for bit (test plan, ``top_gate``). The scenario also fails on a
+  tracks a 7-chip code on each band over blocks 0 and 1 and compares every dump record that the netlist's AXI4
+  master writes into host memory with the C model, bit for bit, then searches a C/A signal captured over blocks 1
+  to 3 in a 1,024-point acquisition job and compares both of its records with the model (test plan, ``top_gate``). The scenario also fails on a
   missing or extra record, a stale loop dump, a band event, or two dumps not one code period apart.
   ``GATE_SCENARIO=50ms`` runs the all-channel scenario for ``GATE_MS`` milliseconds (2 by default) instead.
 * ``gate-reset`` starts the netlist from X in Icarus (``dv/gate/tb_gate_reset.sv``) with the core and sample resets
@@ -1181,8 +1236,7 @@ which sets its configuration to ``NEN_CFG_SMALL``. Two runs make up the target:
 The stage flags run on the inverted clock of ``nen_clk_inv``, which synthesis maps to an inverter on the flops'
 clock pins, because the PDK has no falling-edge flop with a reset. The flag flops keep their names in the netlist
 (``ram_req_q``, ``ram_write_q`` and ``ram_read_q`` of each wrapper), and the check reads each flag at its flop. The
-reduced top has 43 of them in 23 wrappers, because the four ring banks of the DMA unit share one write flag after
-synthesis, as they take the same input.
+reduced top of this release has 45 of them.
 
 Cell models
 ~~~~~~~~~~~
@@ -1281,9 +1335,11 @@ the third epoch word (``0x98``) does not read as the first.
 
 Runs not made:
 
-* ``make pnr`` of ``nen_lock_core`` and ``nen_lock_regs``, of ``nen_smem`` on the current RAM wrapper, of
-  ``nen_acq_peak``, and of ``nen_acq_wipe``, ``nen_acq_replica``, ``nen_acq_record``, ``nen_acq_capture``,
-  ``nen_acq_regs`` and ``nen_acq_spec``, for lack of machine time. An earlier attempt of ``nen_lock`` at
+* ``make pnr`` of ``nen_lock_core``, of ``nen_smem`` on the current RAM wrapper, and the end of ``nen_lock_regs``,
+  for lack of machine time. The first ``nen_lock_regs`` attempt was stopped in detailed routing by the kernel's
+  out-of-memory handler (7.6 GB at the time) while a simulation build and two other layouts shared the machine, and
+  the ``nen_smem`` run was stopped in synthesis to leave memory to the CI run. ``nen_epoch`` and ``nen_dma`` were not
+  laid out again after their RAM wrapper inputs were taken from registers. An earlier attempt of ``nen_lock`` at
   ``NEN_CFG_SMALL`` (50,054 cells) was stopped in detailed routing to leave the machine's memory to another block,
   and it is not taken up again now that the unit is laid out as its sub-units.
 * The end of the second ``make pnr`` attempt of ``nen_chctx`` at ``NEN_CFG_SMALL``, with its pins at one track on M4
