@@ -231,11 +231,11 @@ and the two misses are listed under known issues.
 | Unit | Routed in | Setup WC / BC (ps) | Hold WC / BC (ps) | Unrouted, DRC | Notes |
 | --- | --- | --- | --- | --- | --- |
 | `nen_fe` | `make pnr BLOCK=nen_fe` | +552.4 / +1,660.0 | +56.4 / +22.1 | 0, 0 | Sample clock setup +16,725.3 / +16,706.5, hold +62.7 / +29.0. |
-| `nen_smem` | `make pnr BLOCK=nen_smem` | +531.2 / +951.4 | +51.4 / +36.4 | 0, 0 | Routed on the RAM wrapper as first built, with the read row register loaded from the stage. Not routed again on the current wrapper (machine time). |
+| `nen_smem` | `make pnr BLOCK=nen_smem` | +531.2 / +951.4 | +51.4 / +36.4 | 0, 0 | Routed on the RAM wrapper as first built, with the read row register loaded from the stage. A run on the current wrapper was stopped in synthesis to leave memory to the CI run. |
 | `nen_code` | `make pnr BLOCK=nen_code` | +1,433.1 / +1,783.7 | +67.4 / +30.4 | 0, 0 | |
-| `nen_code_ram` | `make pnr BLOCK=nen_code_ram` | +667.1 / +977.2 | +72.8 / +32.6 | 0, 0 | Third attempt, with the falling-edge stage still in the code RAM. Not routed again since the stage moved into the RAM wrapper. |
+| `nen_code_ram` | `make pnr BLOCK=nen_code_ram` | +592.7 / +948.4 | +71.3 / +32.7 | 0, 0 | Fourth attempt, the first with the falling-edge stage inside the RAM wrapper. 3,417 cells and 16 macros, 6,266 after the flow. |
 | `nen_lane` | as `nen_corr`, `nen_chctx` and `nen_code` | | | | 103,838 cells, too large for one layout. |
-| lane output FIFOs (`u_dumps`, `u_latches` in `nen_lane`) | not routed | | | | About 17,700 cells in the lane's own logic. The only build file that holds them at their widths is `rtl/nen_lane.f`, past 40,000 cells even at `NEN_CFG_SMALL`. `nen_fifo_sync` from `rtl/nen_common.f` would be laid out at its 32-bit default, because the flow passes only `CFG`. |
+| `nen_lane_out` (the lane's output FIFOs `u_dumps` and `u_latches`) | `make pnr BLOCK=nen_lane_out` (first attempt, in detailed routing at hand-in) | | | not yet routed | 18,002 cells after synthesis. Its detailed routing had 1,708 violations left in its first iteration after 19 minutes. |
 | `nen_corr` | `make pnr BLOCK=nen_corr` | +580.0 / +1,198.8 | +63.0 / +37.3 | 0, 0 | |
 | `nen_chctx` | `make pnr BLOCK=nen_chctx CFG=NEN_CFG_SMALL` (second attempt not finished, in detailed routing when machine time ran out) | +153.0 after global routing | +35.7 after global routing | not yet routed | 36,483 cells at `NEN_CFG_SMALL`, with the registered late check. The first attempt stopped in pin placement (5,623 pins for 5,468 places at two tracks on M4 and M5), so its pins now go at one track on M4 to M7. The second met hold after clock tree synthesis with no buffer and global routing with no overflow (43,265 cells, die 17,615 um2, 43%). Slack is the worst over both corners with estimated parasitics. |
 | `nen_lane_sched` | `make pnr BLOCK=nen_lane_sched` | +367.2 / +1,464.8 | +41.3 / +27.5 | 0, 0 | |
@@ -243,10 +243,10 @@ and the two misses are listed under known issues.
 | `nen_loop` | `make pnr BLOCK=nen_loop` | +271.0 / +823.7 | +46.8 / +23.8 | 0, 0 | |
 | `nen_lock` | as its four sub-units | | | | 55,270 cells. |
 | `nen_lock_core` | not routed | | | | 30,420 cells and 15 macros. Not run (machine time). |
-| `nen_lock_regs` | not routed | | | | 27,441 cells. Not run (machine time). |
+| `nen_lock_regs` | `make pnr BLOCK=nen_lock_regs` (first attempt stopped) | | | not routed | 27,441 cells. The first attempt passed global routing and was stopped in detailed routing by the kernel's out-of-memory handler while other jobs shared the machine. Not run again (machine time). |
 | `nen_lock_front` | `make pnr BLOCK=nen_lock_front` | +995.9 / +1,865.6 | +37.2 / +24.9 | 0, 0 | 12,661 cells, 13,536 after the flow. Also inside `nen_lock_core`. |
 | `nen_lock_post` | `make pnr BLOCK=nen_lock_post` | +845.6 / +1,228.7 | +39.6 / +28.9 | 0, 0 | 6,553 cells, 7,384 after the flow. Also inside `nen_lock_core`. |
-| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +186.6 / +582.6 | +65.1 / +30.6 | 0, 0 | Fourth attempt. |
+| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +186.6 / +582.6 | +65.1 / +30.6 | 0, 0 | Fourth attempt, before the entry RAM's write data came from a register (synthesis of the current unit: +507.2 ps). |
 | `nen_time` | `make pnr BLOCK=nen_time` | +913.4 / +1,359.2 | +51.0 / +19.4 | 0, 0 | |
 | `nen_time_entry` | `make pnr BLOCK=nen_time_entry` | +816.1 / +1,472.4 | +70.8 / +37.4 | 0, 0 | 5,156 cells, 6,721 after the flow, die 2,226 um2 at 46%. |
 | `nen_dma` | `make pnr BLOCK=nen_dma` (miss) | +231.7 after clock tree synthesis | +26.7 after clock tree synthesis | not routed | Both attempts stopped in global routing. The second had its pins at one track on M4 to M7 and an overflow of 3,573 along the die edge of the record, lane status and dump inputs. Slack is the worst over both corners with placement parasitics. |
@@ -287,7 +287,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not run for lack of machine time: `nen_lock_core`, `nen_lock_regs`, `nen_smem` and `nen_code_ram` on the current wrapper (the code RAM was routed with the falling-edge stage still in its own logic), five acquisition sub-units (`nen_acq_wipe`, `nen_acq_record`, `nen_acq_capture`, `nen_acq_regs`, `nen_acq_spec`). `nen_time_entry` now has its own build file (5,156 cells, +1,133.8 ps setup at WC by `make synth SYNTH_BLOCKS=nen_time_entry`) but has not been laid out. The lane's two output FIFOs (about 17,700 cells) have no build file and sit in no laid-out block, because they are one `nen_fifo_sync` at two types (`dump_t`, `epoch_latch_t`), the flow's top-level override sets no type parameter, and a default of either type would change the `rtl/nen_common.f` build. The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not routed for lack of machine time: `nen_lock_core`, `nen_lock_regs` (its first attempt was stopped in detailed routing by the kernel's out-of-memory handler), `nen_smem` on the current RAM wrapper, and `nen_lane_out` and `nen_acq_spec`, which were still in detailed routing at hand-in. `nen_epoch` and `nen_dma` were not laid out again after their RAM wrapper inputs were taken from registers (both synthesize with more setup slack than before). The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters, and the FFT engine is 98,690 cells even at `NEN_CFG_SMALL`. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - `make gate-track` fails on the reduced `nen_top` netlist (784,041 cells, synthesized from the RTL of commit 7a31be6, run on the sources of commit 835f208). The 64 dump records of `top_gate` are bit-exact, but the first record of its 1,024-point acquisition job differs from the C model in the peak values of its bins (bin 0 peak 0x1593aa seen, 0x164b28 expected), with lags and bins equal, for every seed tried. The RTL passes the same scenario, and `acq_small_macros` shows the acquisition unit bit-exact on the macro models, so the fault lies in synthesis of the acquisition unit or in the netlist rewrite, and it was not located. `make gate-reset` passes on the same netlist.
 - The dumps of `top_gate` in block 0 are invalid, because that block begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset. The block 1 dumps are valid and give the loop engine nonzero discriminators, but the largest carrier correction is 247 (2^-32 cycle per sample), small enough that a later dump need not change with it, so an error in the low bits of an update could pass the scenario.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 367,940 cells at full size (`make synth SYNTH_BLOCKS=nen_acq`) to 268,814 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine is past the 40,000 cells of one layout at both sizes (144,169 cells at full size, 98,690 at `NEN_CFG_SMALL` by `make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`). The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
