@@ -104,7 +104,7 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured on the unit, closed loops bit-exact at the top level (`top_codes`, `top_r1`), laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model, also at the top level (`top_lock`, `top_fe`), C/N0 within 1 dB on the unit and on the model chain only (`make top-lock-long`), `nen_lock_front` and `nen_lock_post` laid out on ASAP7 |
 | `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), entry times exact on the unit (`time_entry`) and only bounded at the top, `nen_epoch` laid out on ASAP7 with the RAM wrapper's falling-edge stage before its entry write data came from a register, `nen_time_entry` laid out on ASAP7 |
-| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there in the last run of `make acq-trials` on earlier sources, jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), eight of its sub-units laid out on ASAP7 (the FFT stage module, peak search, replica, coherent and non-coherent sums, record, capture, registers, wipe) |
+| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there in the last run of `make acq-trials` on earlier sources, jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), nine of its sub-units laid out on ASAP7 (the FFT stage module, peak search, replica, coherent and non-coherent sums, record, capture, registers, wipe) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, also at the top level (`top_time`, `top_epoch`, the commit cycles fitted within their register writes), laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, also at the top level (`top_axi`, `top_cmds`), bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, every register of the four headers at the top level (`regs_map`), interrupt lines 1 to 5 raised and cleared at the top and line 0 only raised, both laid out on ASAP7 |
