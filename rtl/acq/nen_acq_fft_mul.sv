@@ -197,10 +197,12 @@ module nen_acq_fft_mul #(
   rail_t out_re_q;
   rail_t out_im_q;
 
+  // The rounding bit is zero-extended by a concatenation, because Yosys with slang sign-extends a size
+  // cast of a bit-select of a signed argument and so subtracted it in synthesis.
   function automatic rail_t round_rail(product_t sum);
     logic signed [ProductWidth-FractionBits-1:0] whole;
     whole = sum[ProductWidth-1:FractionBits];
-    return rail_t'(whole + (ProductWidth - FractionBits)'(sum[FractionBits-1]));
+    return rail_t'(whole + {{(ProductWidth - FractionBits - 1) {1'b0}}, sum[FractionBits-1]});
   endfunction
 
   always_ff @(posedge clk_i) begin
