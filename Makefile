@@ -247,7 +247,7 @@ GATE_SCENARIO ?= gate
 GATE_MS ?= 2
 gate_libs = $(shell $(call orfs,nen_top) print-$(1) | sed -n 's/^$(1): //p')
 
-.PHONY: gate gate-netlist gate-track gate-reset gate-rtl
+.PHONY: gate gate-netlist gate-track gate-reset gate-rtl gate-cells
 
 gate: gate-reset gate-track
 
@@ -282,6 +282,12 @@ gate-track: $(GATE_GATES)
 	@$(GATE_DIR)/track/Vtb_top +verilator+rand+reset+2 +verilator+seed+1 +scenario=$(GATE_SCENARIO) \
 	  +run_ms=$(GATE_MS) > $(GATE_DIR)/track.log 2>&1; status=$$?; tail -n 4 $(GATE_DIR)/track.log; \
 	  test $$status -eq 0 && grep -qx "PASS" $(GATE_DIR)/track.log
+
+# Every standard cell of the netlist as the rewrite renders it against Yosys's own reading of the
+# Liberty files, on random inputs in Icarus.
+gate-cells: $(GATE_NETLIST)
+	@python3 syn/gate_cells.py $< $(GATE_DIR)/cells $(call gate_libs,WC_NLDM_LIB_FILES) \
+	  > $(GATE_DIR)/cells.log 2>&1; status=$$?; tail -n 3 $(GATE_DIR)/cells.log; test $$status -eq 0
 
 # The same scenario on the RTL at NEN_CFG_SMALL, as the reference for gate-track.
 gate-rtl:
