@@ -386,3 +386,20 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        ``StageReadEnabled``, ``top_smoke``, ``top_axi``, ``top_epoch`` and ``top_hold_axi``, the command queue
        proofs (``cmdq_safety`` at depth 20, ``cmdq_cover``), the m007 miter, and ``make synth
        SYNTH_BLOCKS="nen_epoch nen_dma"`` (+507.2 and +441.3 ps at WC, synthesis chapter).
+   * - A20
+     - high
+     - The reduced top netlist wrote a first acquisition record whose bin peaks were 1 to 3% below the C model in
+       the gate scenario, while every dump record and the RTL run of the same scenario were bit-exact. Yosys with
+       slang sign-extends a size cast of a bit-select of a signed function argument, which the standard and
+       Verilator zero-extend, so the rounding of the FFT twiddle multiplier (``round_rail`` in
+       ``nen_acq_fft_mul``) subtracted its rounding bit in synthesis. The synthesized FFT differed from the RTL in
+       12,190 of 12,288 outputs, in the rewritten netlist and in Yosys's own flattened form alike.
+     - The rounding bit is zero-extended by a concatenation, which both tools read the same way. ``make gate-cells``
+       checks every standard cell of the netlist as the rewrite renders it against Yosys's reading of the Liberty
+       files, so a rewrite fault can be told from a front-end fault. The RTL holds no other size cast of a
+       bit-select inside a function, by a search of ``rtl/``.
+     - ``make gate-track`` on the netlist (the failing case), ``make gate-cells`` (46 cells, 0 mismatches), the
+       comparison of ``nen_acq_fft`` at ``NEN_CFG_SMALL`` synthesized alone against the RTL (synthesis chapter,
+       section Gate-level checks), ``acq_fft``, ``acq_small`` and ``acq_unit`` on the changed RTL. The reduced top
+       has not been synthesized again with the change, so ``make gate-track`` has not passed on it, a listed known
+       issue.
