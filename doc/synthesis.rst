@@ -1268,6 +1268,21 @@ signals of the flat form equal. On ``nen_code_ram``, with its 16 macros, the fla
 modules) matched the Yosys form in every output bit, unknown bits included, over 20,000 cycles of random requests
 in Icarus. Neither comparison is a make target.
 
+``make gate-cells`` renders every standard cell of the reduced netlist (46 cells) the way ``syn/gate_netlist.py``
+does and compares each one in Icarus with Yosys's reading of the same Liberty files (``read_liberty`` without
+``-lib``) over 4,000 random steps. The clock moves one step after the other inputs, and at most one asynchronous
+control is active at a time, so neither model races. On the current netlist it reports no mismatch, and it reports
+3,636 when clear and preset are swapped in the rewrite.
+
+That check found the cause of the failing acquisition record of ``make gate-track`` outside the rewrite. Yosys with
+slang sign-extends a size cast of a bit-select of a signed function argument (``26'(s[13])``), which the standard
+and Verilator zero-extend, so the rounding of the FFT twiddle multiplier (``round_rail`` in ``nen_acq_fft_mul``)
+subtracted its rounding bit where the RTL adds it. ``nen_acq_fft`` synthesized alone at ``NEN_CFG_SMALL`` differed
+from the RTL in 12,190 of 12,288 outputs on a comparison bench of 12 jobs, in the rewritten form and in Yosys's own
+flattened form alike, and matched it exactly once the RTL line was changed to the way synthesis read it. The RTL
+now zero-extends the bit by a concatenation (design review A20). The comparison bench is not a make target, and
+the reduced top and the full design were synthesized before the change.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
