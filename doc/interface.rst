@@ -180,7 +180,7 @@ time there. No port accepts a transfer while the logic behind it is in reset, so
 valid outputs low, and RF samples arriving meanwhile are dropped and counted. During a core reset ``pps_o`` and every
 line of ``irq_o`` are low and ``pps_error_o`` is zero. ``pps_error_o`` and ``PPS_ERROR`` stay zero after the reset
 until the first PPS edge. ``time_pps`` checks ``pps_o`` low while the time base alone is reset. ``top_iface_time``
-checks all three outputs through a core reset, but no completed run of it is recorded (README, Known issues).
+checks all three outputs through a core reset.
 
 .. list-table::
    :header-rows: 1
@@ -748,7 +748,7 @@ free and every outcome listed is correct.
        at least a + 3, and the old settings every earlier edge. The detector follows the input whether or not it is
        enabled, so enabling an input or changing its edge selection never makes an edge of a level already present.
        A record already pending when its input is disabled is still written. ``top_iface_time`` places an edge 1
-       to 6 cycles after such a write, but no completed run of it is recorded (README, Known issues).
+       to 6 cycles after such a write.
    * - an epoch commit and an epoch being handed to the lanes
      - The epoch is cut short (see Measurement epochs).
    * - a PPS commit and a PPS edge

@@ -53,7 +53,7 @@ runs the checks. A figure from a run on earlier sources says which change it pre
    * - Four event inputs for IMU data-ready and time marks
      - ``time_event``
      - ``top_time`` (edges on all four pins with one pin disabled, every stamp against the time model),
-       ``top_iface_time`` (edges 1 to 6 cycles after an ``EVENT_CTRL`` write, no completed run)
+       ``top_iface_time`` (edges 1 to 6 cycles after an ``EVENT_CTRL`` write)
      - ``make test``
    * - Dump records through the 128-bit AXI4 master
      - ``dma_rings``, ``merge_unit``
@@ -78,21 +78,21 @@ runs the checks. A figure from a run on earlier sources says which change it pre
      - ``make test``
    * - PPS pin and its quantization-error word
      - ``time_pps``
-     - ``top_time``, ``top_iface_time`` (zero through a core reset, no completed run)
+     - ``top_time``, ``top_iface_time`` (zero through a core reset)
      - ``make test``
    * - Level interrupts
      - ``regs_map`` (blocks alone), ``regs_system``, ``lock_regs``, ``acq_regs``
      - Lines 1 to 5 raised and cleared at the top: line 1 in ``top_axi``, lines 2 and 3 in ``regs_map``, line 3 also in
        ``top_smoke``, line 4 in ``top_acq``, line 5 in ``top_fe`` and ``top_lock``. Line 2 is also raised in
        ``top_cmds`` and line 3 in ``top_reset``. Line 0 is checked high after a PPS edge in ``top_time`` but is not
-       checked low after its clear at the top. ``top_iface_time`` checks that and every line low through a core
-       reset, but has no completed run.
+       checked low after its clear in ``top_time``. ``top_iface_time`` checks that and every line low through a core
+       reset.
      - ``make test``
    * - No port accepts a transfer in reset. Each reset alone, in mid-traffic, with an access in the first cycle after
        it.
      - ``common_fifo_async``, ``fe_reset``, ``epoch_unit``, ``acq_unit``, ``regs_map``, ``dma_rings``, ``lane``
      - ``top_reset`` (each band and the core), the bench's check of both AXI ports in core reset. ``top_iface_time``
-       checks ``pps_o``, ``pps_error_o`` and ``irq_o`` in core reset but has no completed run. The first index that a
+       checks ``pps_o``, ``pps_error_o`` and ``irq_o`` in core reset. The first index that a
        band accepts after its reset is read from ``FE_DROPPED`` and not compared with an expectation.
      - ``make test``
    * - Every record carries its band's 64-bit sample index, unchanged by the crossing
@@ -640,10 +640,8 @@ Unit tests
        before, must name the cycle of the edge. Line 0 must be high after a PPS edge and low after its status bit
        is cleared. With lines 0 to 3 high, a core reset is asserted during a PPS pulse, and ``pps_o``,
        ``pps_error_o`` and every line of ``irq_o`` must be zero in every cycle of the reset and for 3,000 cycles
-       after it, and ``PPS_ERROR`` must read zero until the first edge after it. Its only run stopped in the first trial
-       on the ``TwoCycleDelay`` assertion of the event synchronizer, because the bench then moved the input in the time
-       step of a rising clock edge. The bench now moves the pin at a falling edge, and the scenario has not been run
-       since.
+       after it, and ``PPS_ERROR`` must read zero until the first edge after it. Every pin change is made at a falling
+       edge. It passes with 34,512 checks over 43,912 cycles (``make test T=top_iface_time``).
    * - ``top_codes``
      - Scenario ``+scenario=codes`` of the shared top-level bench. Seven channels tracked closed-loop for 2.4 ms on
        signals from the IF generator whose codes are loaded by software: on band 0 (+100 ppm) an E1-C-like BOC(1,1)

@@ -280,9 +280,8 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `.ci/run` took 54 minutes on six processors for this release, and 44 minutes on four and, in an earlier version, 55 minutes on two before it, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
-- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it), and interrupt line 0 is checked high after a PPS edge in `top_time` but not low after its clear (lines 1 to 5 are checked both ways).
-- Some outcomes of the interface chapter are checked by no completed test run: an `EVENT_CTRL` write that meets an edge, `pps_error_o` and `irq_o` during a core reset (`time_pps` checks `pps_o` low in reset on the unit only), and interrupt line 0 low after its clear are checked by `top_iface_time`, which has not passed (next item), and the `NEN_CFG_SMALL` limits other than those of acquisition are checked by no test. `top_iface_fe` checks the other outcomes that were listed here, with two limits. The ports do not show which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433).
-- `top_iface_time` stopped in its only run, in the first `EVENT_CTRL` trial, on the `TwoCycleDelay` assertion of the event synchronizer, because the bench moved `event_i` in the time step of a rising clock edge. The bench now moves the pin at a falling edge, but no run of it is recorded, so it stays in `dv/known_failures.txt` until it has run.
+- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
+- Some outcomes of the interface chapter have limited checks. The `NEN_CFG_SMALL` limits other than those of acquisition are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
 - The five long runs (`make top-acq`, `make acq-trials`, `make top-r1`, `make top-50ms`, `make top-lock-long`) ran on the sources of this release before the RAM wrapper inputs of the epoch gatherer, status FIFO and record rings were taken from registers, the lane's output FIFOs moved into `nen_lane_out` and three lock unit signals were narrowed. A second run of `make top-acq`, `make top-r1` and `make top-50ms` on the final sources lost its build to the kernel's out-of-memory handler and was not repeated. Their slices in `make test` and every unit test of the changed units ran on the final sources.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
