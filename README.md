@@ -99,7 +99,7 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_fe` | sample-domain index tagging and FIFO, gap and overflow handling, DC removal, blanking, two power-normalized LMS notches, requantizer, AGC histograms with snapshot | built, tested bit-exact, also at the top level (`top_fe`, `top_notch`, `top_smoke`, `top_epoch` for an overflow) with indices below 2^32 (the crossing of 2^32 on `fe_reset` only), laid out on ASAP7 |
 | `nen_smem` | ring of 16 blocks of 512 samples, writer, three lane ports and one acquisition port | built and tested, at the top level in every scenario and the snapshot in `top_acq`, laid out on ASAP7 on the RAM wrapper as first built, not on the current one |
 | `nen_code`, `nen_code_ram` | Gold-code LFSR pairs up to 14 stages, memory and secondary codes, shared code RAM | built, LFSR sequences checked against galois, fills and code RAM against a chip reference, codes loaded by software tracked at the top level (`top_codes`, `top_smoke`), the RTL read, not tested, for codes other than C/A hard-coded (none found), both laid out on ASAP7, the code RAM with the falling-edge stage inside the RAM wrapper |
-| `nen_lane` (`nen_corr`, `nen_chctx`, `nen_lane_out`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, at the top level in every dump comparison, commands in `top_cmds` and latches in `top_epoch`, accumulators checked free of overflow over 20 ms of full-scale input on the unit only (`lane`), start hold behind epochs bounded and asserted, also at the top level (`top_hold`), `nen_corr` laid out on ASAP7 |
+| `nen_lane` (`nen_corr`, `nen_chctx`, `nen_lane_out`) | two samples per cycle, six complex taps, sample-exact commands and dumps, split passes, generations, chip window, latches | built, tested bit-exact, at the top level in every dump comparison, commands in `top_cmds` and latches in `top_epoch`, accumulators checked free of overflow over 20 ms of full-scale input on the unit only (`lane`), start hold behind epochs bounded and asserted, also at the top level (`top_hold`), `nen_corr` and `nen_lane_out` laid out on ASAP7 |
 | `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, all 72 channels at the top level (`top_50ms`, `top_r1`), both laid out on ASAP7 |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured on the unit, closed loops bit-exact at the top level (`top_codes`, `top_r1`), laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model, also at the top level (`top_lock`, `top_fe`), C/N0 within 1 dB on the unit and on the model chain only (`make top-lock-long`), `nen_lock_front` and `nen_lock_post` laid out on ASAP7 |
