@@ -399,7 +399,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        files, so a rewrite fault can be told from a front-end fault. The RTL holds no other size cast of a
        bit-select inside a function, by a search of ``rtl/``.
      - ``make gate-track`` on the netlist (the failing case), ``make gate-cells`` (46 cells, 0 mismatches), the
-       comparison of ``nen_acq_fft`` at ``NEN_CFG_SMALL`` synthesized alone against the RTL (synthesis chapter,
-       section Gate-level checks), ``acq_fft``, ``acq_small`` and ``acq_unit`` on the changed RTL. The reduced top
+       comparison of ``nen_acq_fft`` at ``NEN_CFG_SMALL`` synthesized alone against the RTL (12,190 of 12,288 outputs
+       differing before the change, none after it, on each of three input patterns; synthesis chapter, section
+       Gate-level checks), ``acq_fft``, ``acq_small`` and ``acq_unit`` on the changed RTL. The reduced top
        has not been synthesized again with the change, so ``make gate-track`` has not passed on it, a listed known
        issue.

@@ -1289,8 +1289,10 @@ and Verilator zero-extend, so the rounding of the FFT twiddle multiplier (``roun
 subtracted its rounding bit where the RTL adds it. ``nen_acq_fft`` synthesized alone at ``NEN_CFG_SMALL`` differed
 from the RTL in 12,190 of 12,288 outputs on a comparison bench of 12 jobs, in the rewritten form and in Yosys's own
 flattened form alike, and matched it exactly once the RTL line was changed to the way synthesis read it. The RTL
-now zero-extends the bit by a concatenation (design review A20). The comparison bench is not a make target, and
-the reduced top and the full design were synthesized before the change.
+now zero-extends the bit by a concatenation (design review A20). Synthesized again alone with the change (98,927
+cells, +999.9 ps at WC), ``nen_acq_fft`` matches the RTL in all 12,288 outputs for each of three input patterns of
+the same bench, and ``make gate-cells`` finds none of its 54 cells rendered wrong. The comparison bench is not a make
+target, and the reduced top and the full design were synthesized before the change.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
