@@ -8,10 +8,11 @@ searches code phase and Doppler, and every record reaches host memory through a 
 provides PPS with its quantization error, event timestamps and measurement epochs. The host sees a 32-bit AXI4-Lite
 slave.
 
-This is release 1.0. For it `.ci/run` passed on a clean clone of these sources (lint, 76 tests with the one listed
-failure, elaboration, the CI proofs, the mutants and coverage, Building and testing), and two more acquisition blocks
-were laid out. The long runs and the full-design synthesis were not repeated on these sources, so
-their figures name the sources they ran on, and every miss and open item is under Known issues.
+This is release 1.0. For it `.ci/run` passed on a clean clone (lint, 81 tests with the one listed failure,
+elaboration, the CI proofs, the mutants and coverage, Building and testing), the full design was synthesized with
+no negative setup slack, the five long runs passed, and seven more blocks were laid out. A gate-level run of the
+reduced top found a synthesis front-end fault in the FFT's rounding, which the RTL now avoids. The figures name the
+sources they ran on, and every miss and open item is under Known issues.
 
 ```
  band b sample clock          |  core clock 384 MHz
@@ -67,7 +68,7 @@ The full table with every figure is under Measured results, each with the make t
 | every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms; 710 cycles (1.8 us) over the 2 ms slice | `make top-r1`, `make test T=top_r1` |
 | no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
 | PPS within one core cycle of its instant, error word exactly the residual | every edge cycle and residual equal to a cycle-by-cycle reference on the unit, and to the time-base model at the top with each commit cycle fitted within its register write | `make test T=time_pps`, `make test T=top_time` |
-| 384 MHz at the slow corner | `nen_top` synthesized whole with +107.0 ps setup at WC (before the bin table RAM); 19 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; 7 sub-units not run and 2 pieces without a build file of their own (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
+| 384 MHz at the slow corner | `nen_top` synthesized whole with +60.7 ps setup at WC; 25 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; `nen_lock_core`, `nen_lock_regs`, `nen_acq_spec` and `nen_smem` on the current RAM wrapper not routed (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
 
 ## Status
 
