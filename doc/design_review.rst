@@ -396,8 +396,8 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        12,190 of 12,288 outputs, in the rewritten netlist and in Yosys's own flattened form alike.
      - The rounding bit is zero-extended by a concatenation, which both tools read the same way. ``make gate-cells``
        checks every standard cell of the netlist as the rewrite renders it against Yosys's reading of the Liberty
-       files, so a rewrite fault can be told from a front-end fault. The RTL holds no other size cast of a
-       bit-select inside a function, by a search of ``rtl/``.
+       files, so a rewrite fault can be told from a front-end fault. A text search of ``rtl/`` found no other size
+       cast of a bit-select inside a function, though it is not a full audit.
      - ``make gate-track`` on the netlist (the failing case), ``make gate-cells`` (46 cells, 0 mismatches), the
        comparison of ``nen_acq_fft`` at ``NEN_CFG_SMALL`` synthesized alone against the RTL (12,190 of 12,288 outputs
        differing before the change, none after it, on each of three input patterns; synthesis chapter, section
