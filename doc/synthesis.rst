@@ -887,6 +887,14 @@ The paths between the sub-units are timed only in the synthesis of the whole uni
      - 73.2 and 51.5
      - 0, 0
      - 73 min, 6.5 GB
+   * - ``nen_acq_spec``
+     - 17,356 (4 macros)
+     - 20,458
+     - 34,966 um2, 41%
+     - 217.7 and 506.7
+     - 35.1 and 32.0
+     - 0, 0
+     - 97 min, 9.7 GB
 
 Every row counts the core port budgets from a register clock pin, has no port without a minimum and a maximum delay,
 and has no finding of the constraint check. ``nen_fe`` also meets its sample clock (setup +16,725.3 and +16,706.5 ps,
@@ -903,15 +911,16 @@ not recorded. ``nen_acq_peak`` was routed at ``NUM_CORES=2`` on the current sour
 from ``read_bin_i`` into the bin table's falling-edge address stage (``u_table.g_macro.ram_raddr_q``), in half a
 period.
 
-The seven rows from ``nen_acq_record`` down were routed at ``NUM_CORES=2`` on the sources of this release, with up to
+The eight rows from ``nen_acq_record`` down were routed at ``NUM_CORES=2`` on the sources of this release, with up to
 three layouts (two detailed routes at once for ``nen_time_entry`` and ``nen_lane_out``), a full-design synthesis, the long runs and the simulation builds sharing the machine, so their run
 times include the wait for the one detailed route at a time. ``nen_acq_capture`` and ``nen_acq_regs`` were laid out
 at full size. The worst setup paths: ``nen_acq_record`` from its state register into the record output,
 ``nen_acq_capture`` from ``published_block_i`` into the ring request, ``nen_acq_regs`` from the staging registers
 into the job queue, ``nen_acq_wipe`` from ``snap_we_i`` into the snapshot RAM's falling-edge address stage in half a
 period, ``nen_time_entry`` from the sample input into its difference register, and ``nen_code_ram`` from the
-write-data stage into a macro in half a period, as in its third attempt, and ``nen_lane_out`` from the latch FIFO's
-read pointer into its output. The code RAM's fourth attempt is the first
+write-data stage into a macro in half a period, as in its third attempt, ``nen_lane_out`` from the latch FIFO's
+read pointer into its output, and ``nen_acq_spec`` from ``log2_points_i`` into the spectrum RAM's falling-edge
+address stage in half a period. The code RAM's fourth attempt is the first
 with the stage inside the RAM wrapper.
 
 The rows from ``nen_lock_post`` down were run on the sources in which the context control registers its late check

@@ -10,7 +10,7 @@ slave.
 
 This is release 1.0. For it `.ci/run` passed on a clean clone (lint, 81 tests with the one listed failure,
 elaboration, the CI proofs, the mutants and coverage, Building and testing), the full design was synthesized with
-no negative setup slack, the five long runs passed, and seven more blocks were laid out. A gate-level run of the
+no negative setup slack, the five long runs passed, and eight more blocks were laid out. A gate-level run of the
 reduced top found a synthesis front-end fault in the FFT's rounding, which the RTL now avoids. The figures name the
 sources they ran on, and every miss and open item is under Known issues.
 
@@ -68,7 +68,7 @@ The full table with every figure is under Measured results, each with the make t
 | every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms; 710 cycles (1.8 us) over the 2 ms slice | `make top-r1`, `make test T=top_r1` |
 | no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
 | PPS within one core cycle of its instant, error word exactly the residual | every edge cycle and residual equal to a cycle-by-cycle reference on the unit, and to the time-base model at the top with each commit cycle fitted within its register write | `make test T=time_pps`, `make test T=top_time` |
-| 384 MHz at the slow corner | `nen_top` synthesized whole with +60.7 ps setup at WC; 25 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; `nen_lock_core`, `nen_lock_regs`, `nen_acq_spec` and `nen_smem` on the current RAM wrapper not routed (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
+| 384 MHz at the slow corner | `nen_top` synthesized whole with +60.7 ps setup at WC; 26 blocks routed with no negative setup or hold slack at WC and BC; `nen_dma` and `nen_chctx` missed after two attempts; `nen_lock_core`, `nen_lock_regs` and `nen_smem` on the current RAM wrapper not routed (Layouts) | `make synth`, `make pnr BLOCK=<unit>` |
 
 ## Status
 
@@ -105,7 +105,7 @@ that each sample clock stays in its own domain up to the front-end FIFOs. Every 
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured on the unit, closed loops bit-exact at the top level (`top_codes`, `top_r1`), laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model, also at the top level (`top_lock`, `top_fe`), C/N0 within 1 dB on the unit and on the model chain only (`make top-lock-long`), `nen_lock_front` and `nen_lock_post` laid out on ASAP7 |
 | `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, 72 entries per epoch, band loss, epoch sample entry times and band skew | built and tested, all 72 channels per epoch at the top level (`top_epoch`), entry times exact on the unit (`time_entry`) and only bounded at the top, `nen_epoch` laid out on ASAP7 with the RAM wrapper's falling-edge stage before its entry write data came from a register, `nen_time_entry` laid out on ASAP7 |
-| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there in the last run of `make acq-trials` on earlier sources, jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), nine of its sub-units laid out on ASAP7 (the FFT stage module, peak search, replica, coherent and non-coherent sums, record, capture, registers, wipe) |
+| `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there in the last run of `make acq-trials` on earlier sources, jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), ten of its sub-units laid out on ASAP7 (the FFT stage module, peak search, replica, code spectrum, coherent and non-coherent sums, record, capture, registers, wipe) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps, epoch schedule | built and tested, also at the top level (`top_time`, `top_epoch`, the commit cycles fitted within their register writes), laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, also at the top level (`top_axi`, `top_cmds`), bounded proof of the command queue |
 | `nen_regs`, `nen_regs_chan` | AXI4-Lite registers, channel and front-end settings and statistics, interrupts | built and tested, every register of the four headers at the top level (`regs_map`), interrupt lines 1 to 5 raised and cleared at the top and line 0 only raised, both laid out on ASAP7 |
@@ -263,7 +263,7 @@ and the two misses are listed under known issues.
 | `nen_acq_record` | `make pnr BLOCK=nen_acq_record` | +1,020.0 / +1,485.1 | +71.3 / +41.9 | 0, 0 | 8,651 cells, 10,185 after the flow, die 3,160 um2 at 44%. |
 | `nen_acq_capture` | `make pnr BLOCK=nen_acq_capture` | +811.5 / +1,220.6 | +66.8 / +30.6 | 0, 0 | 9,581 cells at full size, 11,394 after the flow, die 3,494 um2 at 44%. |
 | `nen_acq_regs` | `make pnr BLOCK=nen_acq_regs` | +863.3 / +1,577.6 | +58.7 / +36.6 | 0, 0 | 12,555 cells at full size, 15,465 after the flow, die 5,181 um2 at 44%. |
-| `nen_acq_spec` | not routed | | | | 16,882 cells and 4 macros. Not run (machine time). |
+| `nen_acq_spec` | `make pnr BLOCK=nen_acq_spec` | +217.7 / +506.7 | +35.1 / +32.0 | 0, 0 | 17,356 cells and 4 macros, 20,458 after the flow, die 34,966 um2 at 41%. Worst setup from `log2_points_i` into the spectrum RAM's falling-edge address stage, in half a period. |
 | `nen_acq_peak` | `make pnr BLOCK=nen_acq_peak` | +738.7 / +753.8 | +55.7 / +30.4 | 0, 0 | 5,462 cells and 2 macros, 6,548 after the flow, die 3,709 um2 at 43%. Worst setup from `read_bin_i` into the bin table's falling-edge address stage, in half a period. |
 | `nen_top` | not routed | | | | 1,455,847 cells, too large for one layout. `make synth` gives +60.7 ps setup at WC. |
 
@@ -287,7 +287,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not routed for lack of machine time: `nen_lock_core`, `nen_lock_regs` (its first attempt was stopped in detailed routing by the kernel's out-of-memory handler), `nen_smem` on the current RAM wrapper, and `nen_acq_spec`, which was still in detailed routing at hand-in. `nen_epoch` and `nen_dma` were not laid out again after their RAM wrapper inputs were taken from registers (both synthesize with more setup slack than before). The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters, and the FFT engine is 98,690 cells even at `NEN_CFG_SMALL`. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not routed for lack of machine time: `nen_lock_core`, `nen_lock_regs` (its first attempt was stopped in detailed routing by the kernel's out-of-memory handler), `nen_smem` on the current RAM wrapper. `nen_epoch` and `nen_dma` were not laid out again after their RAM wrapper inputs were taken from registers (both synthesize with more setup slack than before). The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters, and the FFT engine is 98,690 cells even at `NEN_CFG_SMALL`. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - `make gate-track` fails on the reduced `nen_top` netlist (784,041 cells, synthesized from the RTL of commit 7a31be6, run on the sources of commit 835f208). The 64 dump records of `top_gate` are bit-exact, but the first record of its 1,024-point acquisition job differs from the C model in the peak values of its bins (bin 0 peak 0x1593aa seen, 0x164b28 expected), with lags and bins equal, for every seed tried. The cause is a synthesis front-end fault (design review A20): Yosys with slang sign-extends a size cast of a bit-select of a signed function argument, so the FFT twiddle multiplier's rounding subtracted its rounding bit. The RTL now zero-extends that bit by a concatenation, which both tools read alike, and `nen_acq_fft` synthesized alone at `NEN_CFG_SMALL` with it matches the RTL in all 12,288 outputs of a comparison bench (12,190 differed before), but the reduced top has not been synthesized again with the change, so no gate-level run has passed with an acquisition job. `make gate-cells` finds no fault in the netlist rewrite (46 cells), and `make gate-reset` passes on the same netlist.
 - The dumps of `top_gate` in block 0 are invalid, because that block begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset. The block 1 dumps are valid and give the loop engine nonzero discriminators, but the largest carrier correction is 247 (2^-32 cycle per sample), small enough that a later dump need not change with it, so an error in the low bits of an update could pass the scenario.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 367,940 cells at full size (`make synth SYNTH_BLOCKS=nen_acq`) to 268,814 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine is past the 40,000 cells of one layout at both sizes (144,169 cells at full size, 98,690 at `NEN_CFG_SMALL` by `make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`). The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
