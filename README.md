@@ -287,7 +287,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
 - The command queue handles push, dispatch and flush one at a time (a push five cycles, a dispatch four), enough for register traffic but not a pipelined engine.
 - A dump record has no room for the code epoch count. It carries the generation, the mode and the low 8 bits of the dump count.
-- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not routed for lack of machine time: `nen_lock_core`, `nen_lock_regs` (its first attempt was stopped in detailed routing by the kernel's out-of-memory handler), `nen_smem` on the current RAM wrapper. `nen_epoch` and `nen_dma` were not laid out again after their RAM wrapper inputs were taken from registers (both synthesize with more setup slack than before). The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters, and the FFT engine is 98,690 cells even at `NEN_CFG_SMALL`. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
+- Layouts missed or not run (table under Layouts): `nen_dma` missed twice in global routing (overflow 3,573 along the die edge of its record, lane status and dump inputs, with its pins at one track on M4 to M7 in the second attempt; best figure +231.7 ps setup and +26.7 ps hold after clock tree synthesis), and a floorplan change or a lower utilization is left to try. `nen_chctx` at `NEN_CFG_SMALL` stopped in pin placement at its first attempt, and its second (pins at one track on M4 to M7, +153.0 ps setup and +35.7 ps hold after global routing) was still in detailed routing when machine time ran out, so it stands as a miss after two attempts with that best figure. Not routed for lack of machine time: `nen_lock_core`, `nen_lock_regs` (its first attempt was stopped in detailed routing by the kernel's out-of-memory handler) and `nen_smem` on the current RAM wrapper. `nen_epoch` and `nen_dma` were not laid out again after their RAM wrapper inputs were taken from registers (both synthesize with more setup slack than before). The flow passes no parameter but `CFG`, so `nen_acq_fft_stage` is laid out only at its default parameters, and the FFT engine is 98,690 cells even at `NEN_CFG_SMALL`. Detailed routing took up to 14.9 GB (`nen_chctx`) and 11.4 GB for the 11,003 cells and 20 macros of `nen_acq_coh`, so only one detailed route runs at a time on the 24 GB machine beside the simulation builds.
 - `make gate-track` fails on the reduced `nen_top` netlist (784,041 cells, synthesized from the RTL of commit 7a31be6, run on the sources of commit 835f208). The 64 dump records of `top_gate` are bit-exact, but the first record of its 1,024-point acquisition job differs from the C model in the peak values of its bins (bin 0 peak 0x1593aa seen, 0x164b28 expected), with lags and bins equal, for every seed tried. The cause is a synthesis front-end fault (design review A20): Yosys with slang sign-extends a size cast of a bit-select of a signed function argument, so the FFT twiddle multiplier's rounding subtracted its rounding bit. The RTL now zero-extends that bit by a concatenation, which both tools read alike, and `nen_acq_fft` synthesized alone at `NEN_CFG_SMALL` with it matches the RTL in all 12,288 outputs of a comparison bench (12,190 differed before), but the reduced top has not been synthesized again with the change, so no gate-level run has passed with an acquisition job. `make gate-cells` finds no fault in the netlist rewrite (46 cells), and `make gate-reset` passes on the same netlist.
 - The dumps of `top_gate` in block 0 are invalid, because that block begins with the overflow samples that fill the indices the front end dropped while its FIFO left reset. The block 1 dumps are valid and give the loop engine nonzero discriminators, but the largest carrier correction is 247 (2^-32 cycle per sample), small enough that a later dump need not change with it, so an error in the low bits of an update could pass the scenario.
 - At `NEN_CFG_SMALL` the acquisition unit shrinks only from 367,940 cells at full size (`make synth SYNTH_BLOCKS=nen_acq`) to 268,814 cells (`make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL`), because its twiddle multipliers and 24-bit FFT rails keep their widths. So the reduced top netlist stays large, and the unit is laid out as sub-units, of which the FFT engine is past the 40,000 cells of one layout at both sizes (144,169 cells at full size, 98,690 at `NEN_CFG_SMALL` by `make synth SYNTH_BLOCKS=nen_acq_fft CFG=NEN_CFG_SMALL`). The peak search was past it too (42,453 cells, 6,592 of them flops of the 64-entry bin table), but its bin table now sits in a 64-word RAM, and it synthesizes to 5,462 cells (`make synth SYNTH_BLOCKS=nen_acq_peak`).
