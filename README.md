@@ -8,7 +8,7 @@ searches code phase and Doppler, and every record reaches host memory through a 
 provides PPS with its quantization error, event timestamps and measurement epochs. The host sees a 32-bit AXI4-Lite
 slave.
 
-This is release 1.0. For it `.ci/run` passed on a clean clone (lint, 81 tests with the one listed failure,
+This is release 1.0. For it `.ci/run` passed on a clean clone (lint, 80 tests with the one listed failure,
 elaboration, the CI proofs, the mutants and coverage, Building and testing), the full design was synthesized with
 no negative setup slack, the five long runs passed, and eight more blocks were laid out. A gate-level run of the
 reduced top found a synthesis front-end fault in the FFT's rounding, which the RTL now avoids. The figures name the
@@ -164,12 +164,11 @@ because instrumenting every file more than doubled its C++ compile (2,409 agains
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
 On a clean clone of the RTL and testbench submitted here (an empty build folder and an empty HOME) `.ci/run` passed in
-54 minutes (3,259 s) pinned to six processors (`taskset -c 0-5`) while two layouts used the other two: `make test`
-76 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed, 2 waived and 4
-proved, and `make coverage` 99.5% of 1,435 line points, 99.1% of 1,770 branch points and every cover point hit, from
-65 of 66 tests. The commits after that run change only documents and the long-run targets of the Makefile, which
-`.ci/run` does not call. `.ci/run` prints no time per target, and it has not been timed on two processors or on an idle
-machine.
+30 minutes (1,785 s) pinned to six processors (`taskset -c 0-5`) while a layout used the other two: `make test` 79
+passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed, 2 waived and 4
+proved, and `make coverage` 99.5% of 1,438 line points, 99.1% of 1,776 branch points and every cover point hit, from
+68 of 69 tests. The commits after that run change only documents. `.ci/run` prints no time per target, and it has
+not been timed on two processors or on an idle machine.
 
 ## Measured results
 
@@ -212,7 +211,7 @@ signals narrowed (proved equal to the old ones). Their slices in `make test` ran
 | `nen_acq` at `NEN_CFG_SMALL` (1,024-point transforms, 4,096-sample snapshot) after synthesis: cells, macros, setup slack at WC | 268,814 cells (34 macros), +354.0 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq CFG=NEN_CFG_SMALL` |
 | setup slack at WC after synthesis with the RAM wrappers' falling-edge stage: smem, epoch, loop, dma, lock, code RAM, context control (`nen_chctx`), and the acquisition wipe, spectrum, coherent and non-coherent sums | +701.3, +507.2, +470.2, +441.3, +537.2, +649.1, +267.8 (with the registered late check; +192.8 before), +549.6, +318.0, +349.8, +409.4 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=<unit>` |
 | acquisition sub-units after synthesis, the layout's pieces: FFT engine (one of two), the other nine | 144,169 cells (past 40,000), and 5,462 to 16,882 cells, no negative setup slack | 40,000 cells for one layout, no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq_<piece>` |
-| line and branch coverage of `rtl/` by 65 of the 66 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,435 line points, 99.1% of 1,770 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
+| line and branch coverage of `rtl/` by 68 of the 69 tests that build RTL, unit and top level (`top_notch_near` fails and leaves no data), after exclusions | 99.5% of 1,438 line points, 99.1% of 1,776 branch points, 20 of 20 cover points hit | 90% of lines and branches, every cover point | `make coverage` |
 | the shared bench's gate scenario on the RTL at `NEN_CFG_SMALL` (two short-code channels over blocks 0 and 1 of both bands, one 1,024-point acquisition job), the reference for the gate-level run | 64 dump records (32 per channel) and 2 acquisition records bit-exact, 3,527 checks, 25,068 cycles (65.3 us) after reset, 0.9 s of simulation | | `make gate-rtl` |
 | `nen_top` at `NEN_CFG_SMALL` after synthesis: cells, macros, setup slack at WC | 784,041 cells (70 macros), +326.6 ps (33 min of synthesis at `NUM_CORES=1`) | no negative slack at 2.604 ns | `make gate-netlist` |
 | that netlist from X through reset in Icarus | the 15 control outputs, the 45 RAM stage flags and the 140 macro enable pins known in each of 1,000 core cycles after reset (7.1 min, peak 5.7 GB) | every control output known | `make gate-reset` |
@@ -279,7 +278,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies. The miters of m007, m020 and both of m033 were run again on the current sources with the commands of `doc/mutants.rst` and prove the same depths. On a machine loaded about fourfold the m033 miter of `nen_acq_search` took 14.5 minutes, and a first attempt stopped at the 20-minute limit of `dv/mutants/miter.sh` undecided. The ROM of m032 has not changed since its proof. `make mutants` takes all four from `dv/mutants/proved.txt` without proving them again, so a change to their modules needs `make mutant-miter` or `make mutant-proof` run again by hand. All five proofs of `doc/mutants.rst` passed again on the current RTL.
 - Lint waivers are the `verilator lint_off` regions in `rtl/` (69 `SYNCASYNCNET`, 42 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. At 66 assertion sections a `SYNCASYNCNET` waiver is placed because the reset that disables the assertions also counts as a synchronous use for Verilator, which reports it in some lint builds and not in others. `make lint` fails without each of six of them, and the other 60 have not been tried without theirs, so some may be unneeded.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `.ci/run` took 54 minutes on six processors for this release, and 44 minutes on four and, in an earlier version, 55 minutes on two before it, each on a machine loaded with layouts, past the half-hour aim for the six CI targets and the ten-minute aim for `make test`. It has not been timed on an idle machine.
+- `.ci/run` took 30 minutes (1,785 s) on six processors for this release, just inside the half-hour aim for the six CI targets, with a layout on the other two processors. `make test` is not timed on its own, and with most of that run in it, it is past its ten-minute aim. Earlier versions took 44 minutes on four processors and 55 on two, on machines loaded with layouts. It has not been timed on two processors in this version or on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - Some outcomes of the interface chapter have limited checks. The `NEN_CFG_SMALL` limits other than those of acquisition are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
