@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 
 import os
-import re
 import subprocess
 import sys
 
@@ -9,14 +8,13 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gate_netlist  # noqa: E402
 
 STEPS = 4000
-INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(?:\\\S+|[A-Za-z_]\w*)\s*\($")
 
 
 def used_cells(netlist, cells):
     names = set()
     with open(netlist) as source:
         for line in source:
-            instance = INSTANCE.match(line)
+            instance = gate_netlist.INSTANCE.match(line)
             if instance and instance.group(1) in cells:
                 names.add(instance.group(1))
     return sorted(names)
