@@ -124,6 +124,22 @@
     if (!ok) $fatal(1, "[cycle %0d] %s", cycle, what);
   endfunction
 
+  // A failed soft check is counted and the run goes on, so one run reports every difference. A
+  // scenario that uses it fails at its end if any was counted.
+  int unsigned soft_failures;
+
+  function automatic void soft_check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      soft_failures++;
+      if (soft_failures <= 40) $display("[cycle %0d] FAILED: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void check_soft_failures();
+    check(soft_failures == 0, $sformatf("%0d comparisons failed", soft_failures));
+  endfunction
+
   // No port accepts a transfer while the core is in reset.
   always @(negedge clk) begin
     if (!rst_n) begin

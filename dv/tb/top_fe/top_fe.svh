@@ -67,18 +67,6 @@
       bank_t       counts;
     } fe_stats_t;
 
-    // A failed comparison is counted and the run goes on, so one run reports every difference. The
-    // scenario fails at its end if any was counted.
-    int unsigned failures;
-
-    function automatic void soft_check(bit ok, string what);
-      checks++;
-      if (!ok) begin
-        failures++;
-        if (failures <= 40) $display("[cycle %0d] FAILED: %s", cycle, what);
-      end
-    endfunction
-
     // ==========================================================================
     // FRONT-END MODEL
     // ==========================================================================
@@ -628,7 +616,7 @@
                records_read[0], gap_dumps, blanked_dumps, lock_dumps);
       $display("%0d histogram banks compared, %0d slips flagged after the command at %0d, %0d bits records",
                banks_compared, slip_index.size(), command.index, want_records.size());
-      check(failures == 0, $sformatf("%0d comparisons failed", failures));
+      check_soft_failures();
     endtask
 
     initial begin

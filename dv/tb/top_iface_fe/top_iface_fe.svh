@@ -26,16 +26,7 @@
       bank_t       counts;
     } stats_t;
 
-    int unsigned failures;
     int unsigned tag_next = 32'h2000;
-
-    function automatic void soft_check(bit ok, string what);
-      checks++;
-      if (!ok) begin
-        failures++;
-        if (failures <= 40) $display("[cycle %0d] FAILED: %s", cycle, what);
-      end
-    endfunction
 
     // ==========================================================================
     // BUS MONITOR
@@ -472,7 +463,7 @@
                  "channel %0d wrote no dump after its start commit", OverrunChannel));
       $display("[cycle %0d] channel %0d restarted at generation %0d: %0d dumps", cycle,
                OverrunChannel, chans[restart_track].generation, chans[restart_track].hw.size());
-      check(failures == 0, $sformatf("%0d comparisons failed", failures));
+      check_soft_failures();
     endtask
 
     initial begin

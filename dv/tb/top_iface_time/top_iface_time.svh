@@ -5,16 +5,6 @@
     localparam int unsigned PulseCycles = 64;
     localparam longint unsigned RateStep = 64'd1 << 29;  // time base per core cycle, 2^-32 sample
 
-    int unsigned failures;
-
-    function automatic void soft_check(bit ok, string what);
-      checks++;
-      if (!ok) begin
-        failures++;
-        if (failures <= 40) $display("[cycle %0d] FAILED: %s", cycle, what);
-      end
-    endfunction
-
     // ==========================================================================
     // BUS MONITOR
     // ==========================================================================
@@ -279,7 +269,7 @@
             irq[0]));
       $display("[cycle %0d] PPS error %h before the reset, %h at the first edge after it", cycle,
                error_before, data);
-      check(failures == 0, $sformatf("%0d comparisons failed", failures));
+      check_soft_failures();
     endtask
 
     initial begin
