@@ -167,7 +167,9 @@ On a clean clone of the RTL and testbench submitted here (an empty build folder 
 30 minutes (1,785 s) pinned to six processors (`taskset -c 0-5`) while a layout used the other two: `make test` 79
 passed with `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 32 killed, 2 waived and 4
 proved, and `make coverage` 99.5% of 1,438 line points, 99.1% of 1,776 branch points and every cover point hit, from
-68 of 69 tests. The commits after that run change only documents. `.ci/run` prints no time per target, and it has
+68 of 69 tests. The commits after that run change documents, `syn/gate_cells.py` (outside CI) and the soft check of
+three top-level scenarios, which moved into the shared bench; `top_fe`, `top_iface_fe` and `top_iface_time` were
+run again on it with the same check counts. `.ci/run` prints no time per target, and it has
 not been timed on two processors or on an idle machine.
 
 ## Measured results
