@@ -126,7 +126,8 @@ module nen_epoch
     assign absent_mask = {{ChannelsPerBand{buf_q[p].lost[1]}}, {ChannelsPerBand{buf_q[p].lost[0]}}} |
         {Channels{buf_q[p].cut}};
     assign full[p] = open_q[p] && ((buf_q[p].have[Channels-1:0] | absent_mask) == '1);
-    // An epoch commit cuts short the epoch still being handed to the lanes.
+    // An epoch commit cuts short the epoch still being handed to the lanes (an epoch opened in the
+    // commit's cycle is cut at its opening, below).
     assign cut_now[p] = epoch_commit_i && open_q[p] && epoch_i.valid &&
         (epoch_i.number == buf_q[p].number);
   end
@@ -353,7 +354,10 @@ module nen_epoch
         buf_q[free_index].number <= epoch_i.number;
         buf_q[free_index].band0_index <= epoch_i.band0_index;
         buf_q[free_index].band1_index <= epoch_i.band1_index;
-        buf_q[free_index].lost <= (band_absent_q & ~{Bands{epoch_commit_i}}) | time_lost_i;
+        // The epoch presented in a commit's cycle belongs to the schedule before it: it keeps the band
+        // absence and is cut short like any epoch still being handed to the lanes.
+        buf_q[free_index].lost <= band_absent_q | time_lost_i;
+        buf_q[free_index].cut <= epoch_commit_i;
       end
 
       // the oldest pointer follows the buffer that will complete next
@@ -436,6 +440,30 @@ module nen_epoch
   WriteAheadOfWriter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_q != '0 |-> (write_q & ~busy_q) == '0 && !(emit_busy && write_q[emit_bank_q]));
+
+  // No buffer that holds the epoch presented in a commit's cycle stays open and uncut after it.
+  logic                                 commit_seen_q;
+  logic          [EpochNumberWidth-1:0] commit_number_q;
+  sample_index_t                        commit_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_seen_q   <= 1'b0;
+      commit_number_q <= '0;
+      commit_index_q  <= '0;
+    end else begin
+      commit_seen_q   <= epoch_commit_i && epoch_i.valid;
+      commit_number_q <= epoch_i.number;
+      commit_index_q  <= epoch_i.band0_index;
+    end
+  end
+
+  for (genvar p = 0; p < Buffers; p++) begin : g_cut_sva
+    CommitCutsPresented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_seen_q && open_q[p] && buf_q[p].number == commit_number_q &&
+        buf_q[p].band0_index == commit_index_q |-> buf_q[p].cut);
+  end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
     LatchHeld :

@@ -258,10 +258,10 @@ module tb_epoch_unit #(
     epoch.band1_index = e.index[1];
   endfunction
 
-  task automatic present(epoch_c e, int hold = 2);
+  task automatic present(epoch_c e, int hold = 2, int taking = Lanes);
     @(negedge clk);
     show(e);
-    for (int l = 0; l < Lanes; l++) begin
+    for (int l = 0; l < taking; l++) begin
       int order[PerLane];
       longint at = cycle + (Small ? 32 : 3) + longint'(pick(6));
       foreach (order[k]) order[k] = k;
@@ -445,7 +445,7 @@ module tb_epoch_unit #(
         if (busy.size() < 2) begin
           e.allocated = 1'b1;
           for (int b = 0; b < 2; b++) begin
-            if ((band_absent[b] && !epoch_commit) || time_lost[b]) e.lost_at[b] = cycle;
+            if (band_absent[b] || time_lost[b]) e.lost_at[b] = cycle;
           end
           busy.push_back(e);
           fresh = e;
@@ -465,7 +465,8 @@ module tb_epoch_unit #(
         hold_checks++;
       end
 
-      // band losses and schedule commits
+      // band losses and schedule commits; the epoch presented in a commit's cycle is cut short, also when
+      // it opened in that cycle
       for (int b = 0; b < 2; b++) begin
         if (time_lost[b]) begin
           foreach (busy[k]) if (busy[k].lost_at[b] < 0) busy[k].lost_at[b] = cycle;
@@ -473,7 +474,7 @@ module tb_epoch_unit #(
       end
       if (epoch_commit) begin
         foreach (busy[k]) begin
-          if (epoch.valid && busy[k] != fresh && busy[k].number == epoch.number && busy[k].cut_at < 0)
+          if (epoch.valid && busy[k].number == epoch.number && busy[k].cut_at < 0)
             busy[k].cut_at = cycle;
         end
       end
@@ -719,6 +720,66 @@ module tb_epoch_unit #(
     number = 0;
   endtask
 
+  // An epoch commit in the first cycle in which an epoch is presented, which the time base presents for that cycle
+  // only. The epoch is cut short at its opening and its set is written at once, with a band reported absent
+  // before the commit kept absent in it. The commit falls 0, 1 or 2 cycles after the opening, with and without
+  // band 1 absent and with the other buffer still writing a set or free. Every later epoch completes.
+  localparam longint CutOpenWithinCycles = 600;  // two sets of 73 records at a ready rate of 70%, with margin
+
+  task automatic scenario_cut_at_open();
+    int unsigned percent = ready_percent;
+    strobes_on = 1'b0;
+    for (int round = 0; round < 12; round++) begin
+      epoch_c e;
+      int unsigned delay = round % 3;
+      bit absent = (round / 3) % 2 == 1;
+      bit other_busy = round >= 6;
+      int unsigned sets_before;
+      longint commit_cycle;
+      if (absent) begin
+        @(negedge clk);
+        time_lost[1] = 1'b1;
+        @(negedge clk);
+        time_lost[1] = 1'b0;
+      end
+      if (other_busy) begin
+        // a set of the schedule before is still leaving when the epoch is presented
+        ready_percent = 5;
+        present(next_epoch(), 2);
+        while (queued_entries() > 0) @(posedge clk);
+        wait_cycles(Small ? 40 : 20);
+      end
+      e = next_epoch();
+      sets_before = sets_seen + busy.size();
+      // Presented for one cycle, an epoch reaches half of the lanes; presented longer, every lane.
+      fork
+        present(e, 1 + int'(delay), (delay == 0) ? Lanes / 2 : Lanes);
+        begin
+          repeat (1 + delay) @(negedge clk);
+          epoch_commit = 1'b1;
+          commit_cycle = cycle;
+          @(negedge clk);
+          epoch_commit = 1'b0;
+        end
+      join
+      ready_percent = percent;
+      while (sets_seen <= sets_before && cycle < commit_cycle + CutOpenWithinCycles) @(posedge clk);
+      check(e.cut_at == commit_cycle, $sformatf(
+            "round %0d: epoch not cut by the commit %0d cycles after its opening", round, delay));
+      check(sets_seen > sets_before, $sformatf(
+            "round %0d: no set written within %0d cycles of a commit %0d cycles after the opening", round,
+            CutOpenWithinCycles, delay));
+      if (absent) check(e.lost_at[1] >= 0, $sformatf("round %0d: band 1 not absent in the cut epoch", round));
+      // the next schedule
+      number = 0;
+      next_index += 64'd96_000_000;
+      run_epochs(2, 300);
+      drain();
+      check_status($sformatf("epochs after a commit %0d cycles after the opening, round %0d", delay, round));
+    end
+    strobes_on = 1'b1;
+  endtask
+
   // The schedule runs ahead of the samples, as it does before a band has started. It presents the next epoch
   // two cycles after every lane model has taken the current one, and each lane model queues up to three epochs,
   // as a lane and its crossing slice do. A lane sends the entries of its oldest epoch once that epoch's samples
@@ -863,6 +924,7 @@ module tb_epoch_unit #(
     scenario_ring_full();
     scenario_band_reset();
     scenario_cut();
+    scenario_cut_at_open();
     scenario_run_ahead(1'b0);
     scenario_run_ahead(1'b1);
     scenario_reset();
