@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A35. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A36. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -544,3 +544,14 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        ``WriteSeesReadPointer``.
      - ``common_fifo_async_jitter`` and ``fe_reset_jitter`` with the synchronizer metastability model
        (``NEN_SYNC_JITTER``), both failing before.
+   * - A36
+     - high
+     - An epoch commit in the first cycle in which the time base presented an epoch. The gatherer opened a buffer
+       for it in that cycle but cut only buffers already open, and the time base withdrew the epoch in the next
+       cycle, so no lane sent its entries and the buffer stayed open. Every later epoch was held back or dropped at
+       opening until a core reset. The same buffer also lost the band absence that the commit ends only for later
+       epochs.
+     - A buffer opened in a commit's cycle is cut at its opening and keeps the band absence. Assertion
+       ``CommitCutsPresented``.
+     - ``epoch_unit`` and ``epoch_small`` (commit 0 to 2 cycles after the opening, with a band absent and with the
+       other buffer busy), failing before at the first round and, with the cut alone, at the band-absent round.

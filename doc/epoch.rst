@@ -77,9 +77,11 @@ ends the absence of both bands for the epochs opened after it. The other band's 
 Schedule commit
 ~~~~~~~~~~~~~~~
 
-An epoch commit while ``epoch_i`` still presents an open epoch means that some lanes may never take that epoch. The
+An epoch commit while ``epoch_i`` still presents an epoch means that some lanes may never take that epoch. The
 gatherer cuts it short: its missing entries are written as absent with the reason cut, entries taken from the commit's
-cycle on are dropped, and the epoch completes at once. Epochs that were fully handed to the lanes are not affected.
+cycle on are dropped, and the epoch completes at once. This holds as well for an epoch that opens in the commit's
+cycle, which ``nen_time`` presents for that cycle only. Such an epoch belongs to the schedule before the commit, so a
+band reported absent before it stays absent in that epoch. Epochs that were fully handed to the lanes are not affected.
 
 Drops
 ~~~~~

@@ -167,5 +167,6 @@ Faults
    "m034","acq","rtl/acq/nen_acq_replica.sv","213","assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? '0 : chips_q[chip_index_q[$clog2(","acq_search"
    "m035","lock","rtl/lock/nen_lock_core.sv","116","assign hit_write = write_valid_q && (write_channel_q == term.channel);","assign hit_write = write_valid_q || (write_channel_q == term.channel);","lock_unit"
    "m036","lock","rtl/lock/nen_lock_update.sv","162","state_o.bits = '0;","state_o.bits = '1;","lock_unit"
-   "m037","epoch","rtl/epoch/nen_epoch.sv","276","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
-   "m038","epoch","rtl/epoch/nen_epoch.sv","383","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
+   "m037","epoch","rtl/epoch/nen_epoch.sv","277","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
+   "m038","epoch","rtl/epoch/nen_epoch.sv","387","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
+   "m039","epoch","rtl/epoch/nen_epoch.sv","360","buf_q[free_index].cut <= epoch_commit_i;","buf_q[free_index].cut <= 1'b0;","epoch_unit"

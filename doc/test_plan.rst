@@ -510,8 +510,10 @@ Unit tests
    * - ``epoch_unit``
      - Epoch gatherer with lane models: every bit of every record against a packing written from the epoch chapter
        and against the C epoch model, 40 of 72 channels enabled (R9), both buffers busy, a full ring, band resets near
-       index 4.8 billion with an epoch open (P3), a schedule cut, a schedule running ahead of lanes that queue three
-       epochs with and without the offer hold (A1), reset with an access in the first cycle after it.
+       index 4.8 billion with an epoch open (P3), a schedule cut, a commit 0, 1 or 2 cycles after an epoch opens,
+       with band 1 absent and with the other buffer busy, each followed by two epochs that must complete (A36), a
+       schedule running ahead of lanes that queue three epochs with and without the offer hold (A1), reset with an
+       access in the first cycle after it.
    * - ``epoch_small``
      - The ``epoch_unit`` bench at ``NEN_CFG_SMALL`` (``-GSmall=1``) against the C epoch model given four channels:
        sets of one epoch record and four latch records, band 1 from channel 2, and a ring one record short of the
