@@ -42,6 +42,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# The epoch gatherer's 1,920 latch inputs need the routing of a larger die.
+ifeq ($(NEN_BLOCK),nen_epoch)
+NEN_UTILIZATION ?= 35
+endif
 NEN_UTILIZATION ?= 40
 NEN_DENSITY ?= 0.60
 export CORE_UTILIZATION = $(NEN_UTILIZATION)
