@@ -126,10 +126,10 @@ module nen_epoch
     assign absent_mask = {{ChannelsPerBand{buf_q[p].lost[1]}}, {ChannelsPerBand{buf_q[p].lost[0]}}} |
         {Channels{buf_q[p].cut}};
     assign full[p] = open_q[p] && ((buf_q[p].have[Channels-1:0] | absent_mask) == '1);
-    // An epoch commit cuts short the epoch still being handed to the lanes (an epoch opened in the
-    // commit's cycle is cut at its opening, below).
-    assign cut_now[p] = epoch_commit_i && open_q[p] && epoch_i.valid &&
-        (epoch_i.number == buf_q[p].number);
+    // An epoch commit cuts short the buffer of the epoch still being handed to the lanes, which an
+    // epoch of an earlier schedule with the same number may share. An epoch opened in the commit's
+    // cycle is cut at its opening (below).
+    assign cut_now[p] = epoch_commit_i && open_q[p] && current_mask[p];
   end
 
   // RAM BANKS
@@ -441,28 +441,40 @@ module nen_epoch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_q != '0 |-> (write_q & ~busy_q) == '0 && !(emit_busy && write_q[emit_bank_q]));
 
-  // No buffer that holds the epoch presented in a commit's cycle stays open and uncut after it.
+  // A commit cuts the buffer that holds the epoch presented in its cycle, and no other.
   logic                                 commit_seen_q;
   logic          [EpochNumberWidth-1:0] commit_number_q;
   sample_index_t                        commit_index_q;
+  logic          [         Buffers-1:0] cut_seen_q;
+  logic          [         Buffers-1:0] busy_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_seen_q   <= 1'b0;
       commit_number_q <= '0;
       commit_index_q  <= '0;
+      cut_seen_q      <= '0;
+      busy_seen_q     <= '0;
     end else begin
       commit_seen_q   <= epoch_commit_i && epoch_i.valid;
       commit_number_q <= epoch_i.number;
       commit_index_q  <= epoch_i.band0_index;
+      busy_seen_q     <= busy_q;
+      for (int p = 0; p < Buffers; p++) begin
+        cut_seen_q[p] <= buf_q[p].cut;
+      end
     end
   end
 
   for (genvar p = 0; p < Buffers; p++) begin : g_cut_sva
-    CommitCutsPresented :
+    CommitCutsOpening :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        commit_seen_q && open_q[p] && buf_q[p].number == commit_number_q &&
-        buf_q[p].band0_index == commit_index_q |-> buf_q[p].cut);
+        commit_seen_q && busy_q[p] && !busy_seen_q[p] |-> buf_q[p].cut);
+
+    CutOnlyPresented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        buf_q[p].cut && !cut_seen_q[p] |-> commit_seen_q && buf_q[p].number == commit_number_q &&
+        buf_q[p].band0_index == commit_index_q);
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva

@@ -341,7 +341,7 @@ module tb_epoch_unit #(
   lock_probe_t lock_probes[$];
   logic [511:0] set_records[$];
   logic sched_seen = 1'b0;
-  epoch_c fresh;
+  epoch_c presented;  // the presented epoch while it holds a buffer
 
   function automatic epoch_c find_open(int unsigned number);
     foreach (busy[k]) if (busy[k].number == number && !busy[k].ring_drop) return busy[k];
@@ -434,7 +434,7 @@ module tb_epoch_unit #(
       lock_probes.delete();
 
       // a new epoch takes a free buffer, or is dropped
-      fresh = null;
+      if (!epoch.valid) presented = null;
       if (epoch.valid && !sched_seen) begin
         automatic epoch_c e = null;
         foreach (epochs[k])
@@ -448,9 +448,10 @@ module tb_epoch_unit #(
             if (band_absent[b] || time_lost[b]) e.lost_at[b] = cycle;
           end
           busy.push_back(e);
-          fresh = e;
+          presented = e;
         end else begin
           expected_drops++;
+          presented = null;
         end
       end
       sched_seen = epoch.valid;
@@ -466,17 +467,14 @@ module tb_epoch_unit #(
       end
 
       // band losses and schedule commits; the epoch presented in a commit's cycle is cut short, also when
-      // it opened in that cycle
+      // it opened in that cycle, and an open epoch of an earlier schedule with the same number is not
       for (int b = 0; b < 2; b++) begin
         if (time_lost[b]) begin
           foreach (busy[k]) if (busy[k].lost_at[b] < 0) busy[k].lost_at[b] = cycle;
         end
       end
-      if (epoch_commit) begin
-        foreach (busy[k]) begin
-          if (epoch.valid && busy[k].number == epoch.number && busy[k].cut_at < 0)
-            busy[k].cut_at = cycle;
-        end
+      if (epoch_commit && presented != null && presented.cut_at < 0) begin
+        foreach (busy[k]) if (busy[k] == presented) presented.cut_at = cycle;
       end
       for (int b = 0; b < 2; b++) begin
         if (time_lost[b]) band_absent[b] = 1'b1;
@@ -780,6 +778,51 @@ module tb_epoch_unit #(
     strobes_on = 1'b1;
   endtask
 
+  // An epoch of one schedule still takes entries after it was handed to every lane, while the next schedule
+  // presents an epoch with the same number. That epoch finds both buffers busy and is dropped, and a commit
+  // while it is presented must leave the older epoch whole.
+  task automatic scenario_cut_spares_older();
+    epoch_c older;
+    epoch_c second;
+    epoch_c newer;
+    int unsigned percent = ready_percent;
+    strobes_on = 1'b0;
+    number = 0;
+    next_index += 64'd96_000_000;
+    older = next_epoch();
+    second = next_epoch();
+    gap_max = 40;
+    present(older, 2);
+    present(second, 2);
+    gap_max = 12;
+    wait_cycles(2);
+    @(negedge clk);
+    epoch_commit = 1'b1;
+    @(negedge clk);
+    epoch_commit = 1'b0;
+    number = 0;
+    next_index += 64'd96_000_000;
+    newer = next_epoch();
+    fork
+      present(newer, 4, 0);
+      begin
+        repeat (3) @(negedge clk);
+        check(queued_entries() > 0, "older epoch complete before the commit");
+        epoch_commit = 1'b1;
+        @(negedge clk);
+        epoch_commit = 1'b0;
+      end
+    join
+    ready_percent = percent;
+    drain();
+    check(!newer.allocated, "epoch of the same number found a free buffer");
+    check(older.cut_at < 0 && second.cut_at < 0, "an epoch handed to every lane was cut");
+    check_status("older epoch of the same number kept");
+    number = 0;
+    next_index += 64'd96_000_000;
+    strobes_on = 1'b1;
+  endtask
+
   // The schedule runs ahead of the samples, as it does before a band has started. It presents the next epoch
   // two cycles after every lane model has taken the current one, and each lane model queues up to three epochs,
   // as a lane and its crossing slice do. A lane sends the entries of its oldest epoch once that epoch's samples
@@ -925,6 +968,7 @@ module tb_epoch_unit #(
     scenario_band_reset();
     scenario_cut();
     scenario_cut_at_open();
+    scenario_cut_spares_older();
     scenario_run_ahead(1'b0);
     scenario_run_ahead(1'b1);
     scenario_reset();
