@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A36. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A37. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -555,3 +555,13 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        ``CommitCutsPresented``.
      - ``epoch_unit`` and ``epoch_small`` (commit 0 to 2 cycles after the opening, with a band absent and with the
        other buffer busy), failing before at the first round and, with the cut alone, at the band-absent round.
+   * - A37
+     - medium
+     - An epoch commit while a new schedule's epoch 0 was presented, after it had been dropped at opening with both
+       buffers busy. The gatherer cut every open buffer whose number matched the presented epoch's, and numbers
+       restart at each commit, so the previous schedule's epoch 0, which every lane had taken and which was still
+       taking entries, was written cut with two latches lost.
+     - The commit cuts the buffer that the presented epoch holds, and none if it was dropped. Assertions
+       ``CommitCutsOpening`` and ``CutOnlyPresented``.
+     - ``top_epoch_commit`` at ``NEN_CFG_SMALL``, where it was found, and ``epoch_unit`` and ``epoch_small``
+       (scenario with an older epoch of the same number still open), failing before.

@@ -82,6 +82,8 @@ gatherer cuts it short: its missing entries are written as absent with the reaso
 cycle on are dropped, and the epoch completes at once. This holds as well for an epoch that opens in the commit's
 cycle, which ``nen_time`` presents for that cycle only. Such an epoch belongs to the schedule before the commit, so a
 band reported absent before it stays absent in that epoch. Epochs that were fully handed to the lanes are not affected.
+Numbers restart at zero with each commit, so the cut follows the buffer that the presented epoch took, not its
+number. An epoch that was dropped at opening holds no buffer and cuts nothing.
 
 Drops
 ~~~~~

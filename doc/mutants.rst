@@ -170,3 +170,4 @@ Faults
    "m037","epoch","rtl/epoch/nen_epoch.sv","277","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
    "m038","epoch","rtl/epoch/nen_epoch.sv","387","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
    "m039","epoch","rtl/epoch/nen_epoch.sv","360","buf_q[free_index].cut <= epoch_commit_i;","buf_q[free_index].cut <= 1'b0;","epoch_unit"
+   "m040","epoch","rtl/epoch/nen_epoch.sv","132","assign cut_now[p] = epoch_commit_i && open_q[p] && current_mask[p];","assign cut_now[p] = epoch_commit_i && open_q[p] && epoch_i.valid;","epoch_unit"

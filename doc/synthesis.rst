@@ -963,15 +963,15 @@ laid out. No row has a port without a minimum and a maximum delay or a finding o
      - 0, 0
      - 24 min, 6.2 GB
    * - ``nen_epoch``
-     - d9191c9
-     - 24,418 (2 macros), 30,254
-     - 23,297 um2, 42%
-     - 372.2 and 860.5
-     - 60.2 and 25.6
-     - 652.7 and 686.7
-     - 53.6 and 59.1
+     - dfb033d
+     - 24,145 (2 macros), 31,829
+     - 26,485 um2, 37%
+     - 405.6 and 857.7
+     - 63.5 and 26.7
+     - 771.5 and 761.2
+     - 71.1 and 74.2
      - 0, 0
-     - 47 min, 12.4 GB
+     - 48 min, 12.6 GB
    * - ``nen_fe``
      - 3795ac8
      - 46,839, 50,645
@@ -1215,11 +1215,13 @@ configuration input into the pulse countdown register (``pulse_left_q``), and at
 ``status_o``, which takes both port budgets. Its worst hold path stays in the sample-count alignment, from
 ``low_d1_q`` into ``aligned_q``.
 
-``nen_epoch`` ran with the entry write register and with its sets sized from the configuration's channel count. Its
-tightest recovery path is the one the RAM wrappers make. ``rst_ni`` reaches the request flag of the entry RAM's
-falling-edge stage (``g_bank[0].u_ram.g_macro.ram_req_q``), which runs on the inverted clock, within half a period.
-The worst setup path ends at the same flag, from the oldest-buffer pointer ``oldest_q``, also in half a period. Hold
-is tightest in the ring's free flags at BC and from ``ring_cfg_i`` into ``ring_running_q`` at WC.
+``nen_epoch`` ran on the sources in which an epoch opened in a commit's cycle is cut at its opening, at
+``NUM_CORES=6``, with its lanes' latch ports on three die edges (``syn/io/nen_epoch.tcl``) and at 35% utilization.
+Its tightest recovery path is the one the RAM wrappers make. ``rst_ni`` reaches the request flag of an entry RAM's
+falling-edge stage (``g_bank[1].u_ram.g_macro.ram_req_q``), which runs on the inverted clock, within half a period.
+The worst setup path ends at the same flag of the other bank, from the oldest-buffer pointer ``oldest_q``, also in
+half a period. Hold is tightest in the ring's free count, from ``ring_mask_q`` into ``ring_free_q``, at both
+corners.
 
 ``nen_fe`` ran with the restart fill, the synchronized resets of its sample FIFO, the FIFO's read side one register
 behind its synchronizers and the notch's weight and zero taken from one entry. Its detailed routing was held stopped
@@ -1370,6 +1372,11 @@ register, at a set pin of ``ring_cfg_o`` in ``nen_regs``.
      - routed, 0 DRC violations
      - hold -6.5 ps at BC from ``in_q[39]`` into the write data pin of its buffer macro, with hold repair at a 20 ps
        margin reporting no violation (setup +792.0 ps at WC, hold +23.1 ps at WC)
+   * - ``nen_epoch``, on the sources with the cut at opening, first
+     - global routing
+     - overflow of 4,062 after 30 congestion iterations (2,144 on M6), on the ``latch_i`` nets along the left die
+       edge, where the pin placer had put 1,150 of the 1,920 latch inputs beside the entry register. Its pins were at
+       one track on M4 to M7 and its utilization 40%, as in the earlier routed layout.
 
 The epoch gatherer takes the latches of every lane, 3,299 port bits, and its second attempt congested global routing
 between its pins and its entry registers, so its pins now go at one track on M4 to M7 as the dump merge's do
@@ -1385,8 +1392,12 @@ pin half a period of hold margin for no added latency. The second attempt of ``n
 (routed blocks table). That run took the wrapper as first built, in which the read row register was loaded from the
 stage. The wrapper now loads it from its inputs on the rising edge, and the ring was not laid out again after that
 change. The fourth attempt of ``nen_epoch`` ran on the current wrapper and routed with no miss, with +30.6 ps of hold
-at BC, and its layout with the entry write register and the set size from the configuration is in the table of
-recovery and removal.
+at BC. The layout with the entry write register and the set size from the configuration routed with the same pins.
+The first layout of the sources with the cut at opening, a change of two register inputs, congested global routing
+again along the edge where the latch pins gathered, so the earlier layouts had little margin there. The next attempt
+gave the latch ports of two lanes to each of three edges, spread over the whole edge, and the record, ring and
+time-base ports to the fourth, at 35% utilization in place of 40%, and routed with no miss (table of recovery and
+removal).
 
 The second attempt of ``nen_dma`` ran with its pins at one track on M4 to M7 and stopped in global routing again,
 43 minutes in, with a peak of 1.3 GB. Spreading the pins over four layers was not enough. The overflow sits in a

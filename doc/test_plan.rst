@@ -512,6 +512,7 @@ Unit tests
        and against the C epoch model, 40 of 72 channels enabled (R9), both buffers busy, a full ring, band resets near
        index 4.8 billion with an epoch open (P3), a schedule cut, a commit 0, 1 or 2 cycles after an epoch opens,
        with band 1 absent and with the other buffer busy, each followed by two epochs that must complete (A36), a
+       commit while a dropped epoch shares its number with an older open one, which must stay whole (A37), a
        schedule running ahead of lanes that queue three epochs with and without the offer hold (A1), reset with an
        access in the first cycle after it.
    * - ``epoch_small``
