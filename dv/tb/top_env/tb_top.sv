@@ -44,7 +44,8 @@ module tb_top;
     ScenarioNotchSnap,
     ScenarioFeCoreReset,
     ScenarioEpochSet,
-    ScenarioEpochLoss
+    ScenarioEpochLoss,
+    ScenarioEpochCommit
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -87,8 +88,9 @@ module tb_top;
       "fe_core_reset": scenario = ScenarioFeCoreReset;
       "epoch_set": scenario = ScenarioEpochSet;
       "epoch_loss": scenario = ScenarioEpochLoss;
+      "epoch_commit": scenario = ScenarioEpochCommit;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe, iface_time, cmd_restart, cmd_loss, cmd_order, event_order, notch_snap, fe_core_reset, epoch_set or epoch_loss)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe, iface_time, cmd_restart, cmd_loss, cmd_order, event_order, notch_snap, fe_core_reset, epoch_set, epoch_loss or epoch_commit)",
              name);
     endcase
   end
@@ -154,5 +156,6 @@ module tb_top;
   `include "top_fe_core_reset.svh"
   `include "top_epoch_set.svh"
   `include "top_epoch_loss.svh"
+  `include "top_epoch_commit.svh"
 
 endmodule
