@@ -703,6 +703,19 @@ Unit tests
        At the default configuration it passes with 84 sets of 73 records, 21 in each group, in 3 s of simulation
        (``make test T=top_epoch_set``), and at ``NEN_CFG_SMALL`` with 1,264 sets of 5 records, 316 in each group
        (``make top-small``).
+   * - ``top_epoch_commit``
+     - Scenario ``+scenario=epoch_commit`` of the shared top-level bench, for the epoch commit that meets an epoch
+       being handed to the lanes. Both bands run with one vector channel each. In 120 rounds at ``NEN_CFG_SMALL`` and
+       300 at the default, a schedule of period 0 is committed 0 to 1,500 samples behind the newest band-0 index with
+       a band-1 offset within 300 samples, and in about three rounds of ten a commit that disables it follows 20 to
+       250 cycles later. The measurement ring is idle for the first half of the rounds and runs for the second. A
+       probe on the time base's epoch output and commit input counts the epochs presented and the commits that fall
+       in an epoch's first cycle, and one such commit is required at ``NEN_CFG_SMALL``. The epochs presented by the
+       end of each round must be completed or dropped within 10,000 cycles, every set in the ring must be a presented
+       epoch after the set before it, cut exactly when a commit met it and with every entry cut when the commit fell
+       in its first cycle, and bit-exact against the C epoch and lane models apart from the entry times. A last
+       schedule of period 1,300 must then complete every epoch of its 57,984 cycles with none dropped. At
+       ``NEN_CFG_SMALL`` it fails on the current RTL (known issues list). The default build has not been run.
    * - ``top_cmd_restart``
      - Scenario ``+scenario=cmd_restart`` of the shared top-level bench. Six vector channels, each alone on its lane,
        are restarted in 32 rounds on the block just published or the next, with the start commit 0 to 320 cycles
