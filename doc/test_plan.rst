@@ -717,7 +717,12 @@ Unit tests
        epoch after the set before it, cut exactly when a commit met it and with every entry cut when the commit fell
        in its first cycle, and bit-exact against the C epoch and lane models apart from the entry times. A last
        schedule of period 1,300 must then complete every epoch of its 57,984 cycles with none dropped. At
-       ``NEN_CFG_SMALL`` it fails on the current RTL (known issues list). The default build has not been run.
+       ``NEN_CFG_SMALL`` (``make top-small``) 2 of 158 commits fell in an epoch's first cycle, 92 sets were written
+       and all 5 epochs of the last schedule completed. At the default size (``make test T=top_epoch_commit``, 25 s
+       of simulation) 394 commits gave 82 sets, 45 of them cut, and no commit met an epoch's first cycle, so that
+       case is required only at ``NEN_CFG_SMALL`` and is run at both sizes by ``epoch_unit`` and ``epoch_small``
+       (A36). Before the gatherer's cut followed the presented epoch's buffer the test failed at ``NEN_CFG_SMALL``
+       with an older epoch 0 written cut (A37).
    * - ``top_cmd_restart``
      - Scenario ``+scenario=cmd_restart`` of the shared top-level bench. Six vector channels, each alone on its lane,
        are restarted in 32 rounds on the block just published or the next, with the start commit 0 to 320 cycles
