@@ -963,15 +963,15 @@ laid out. No row has a port without a minimum and a maximum delay or a finding o
      - 0, 0
      - 24 min, 6.2 GB
    * - ``nen_epoch``
-     - dfb033d
-     - 24,145 (2 macros), 31,829
+     - 7440d3b
+     - 24,139 (2 macros), 31,723
      - 26,485 um2, 37%
-     - 405.6 and 857.7
-     - 63.5 and 26.7
-     - 771.5 and 761.2
-     - 71.1 and 74.2
+     - 445.2 and 886.7
+     - 38.5 and 11.7
+     - 657.1 and 688.1
+     - 41.9 and 55.1
      - 0, 0
-     - 48 min, 12.6 GB
+     - 46 min, 13.8 GB
    * - ``nen_fe``
      - 3795ac8
      - 46,839, 50,645
@@ -1215,13 +1215,13 @@ configuration input into the pulse countdown register (``pulse_left_q``), and at
 ``status_o``, which takes both port budgets. Its worst hold path stays in the sample-count alignment, from
 ``low_d1_q`` into ``aligned_q``.
 
-``nen_epoch`` ran on the sources in which an epoch opened in a commit's cycle is cut at its opening, at
-``NUM_CORES=6``, with its lanes' latch ports on three die edges (``syn/io/nen_epoch.tcl``) and at 35% utilization.
-Its tightest recovery path is the one the RAM wrappers make. ``rst_ni`` reaches the request flag of an entry RAM's
-falling-edge stage (``g_bank[1].u_ram.g_macro.ram_req_q``), which runs on the inverted clock, within half a period.
-The worst setup path ends at the same flag of the other bank, from the oldest-buffer pointer ``oldest_q``, also in
-half a period. Hold is tightest in the ring's free count, from ``ring_mask_q`` into ``ring_free_q``, at both
-corners.
+``nen_epoch`` ran on the sources in which a commit cuts the buffer of the presented epoch, also one opened in the
+commit's cycle, at ``NUM_CORES=6``, with its lanes' latch ports on three die edges (``syn/io/nen_epoch.tcl``) and at
+35% utilization. Its tightest recovery paths are the ones the RAM wrappers make. ``rst_ni`` reaches the flags of an
+entry RAM's falling-edge stage (``ram_req_q`` of bank 1 at WC, ``ram_write_q`` of bank 0 at BC), which run on the
+inverted clock, within half a period. The worst setup path ends at the request flag of bank 1, from the record
+writer's bank register ``emit_bank_q``, also in half a period. Hold is tightest from the ``entry_i`` input into the
+buffer state at both corners, 11.7 ps at BC with the port's minimum delay.
 
 ``nen_fe`` ran with the restart fill, the synchronized resets of its sample FIFO, the FIFO's read side one register
 behind its synchronizers and the notch's weight and zero taken from one entry. Its detailed routing was held stopped
@@ -1396,8 +1396,10 @@ at BC. The layout with the entry write register and the set size from the config
 The first layout of the sources with the cut at opening, a change of two register inputs, congested global routing
 again along the edge where the latch pins gathered, so the earlier layouts had little margin there. The next attempt
 gave the latch ports of two lanes to each of three edges, spread over the whole edge, and the record, ring and
-time-base ports to the fourth, at 35% utilization in place of 40%, and routed with no miss (table of recovery and
-removal).
+time-base ports to the fourth, at 35% utilization in place of 40%, and routed with no miss (sources dfb033d, setup
++405.6 and +857.7 ps, hold +63.5 and +26.7 ps, recovery +771.5 and +761.2 ps, removal +71.1 and +74.2 ps). The same
+configuration routed with no miss again on the sources in which the cut follows the presented epoch's buffer, and
+that layout is the one in the table of recovery and removal.
 
 The second attempt of ``nen_dma`` ran with its pins at one track on M4 to M7 and stopped in global routing again,
 43 minutes in, with a peak of 1.3 GB. Spreading the pins over four layers was not enough. The overflow sits in a

@@ -8,14 +8,16 @@ searches code phase and Doppler, and every record reaches host memory through a 
 provides PPS with its quantization error, event timestamps and measurement epochs. The host sees a 32-bit AXI4-Lite
 slave.
 
-This is release 1.0 with the mends of design review rows A21 to A35: commands around commits and band resets, the
+This is release 1.0 with the mends of design review rows A21 to A37: commands around commits and band resets, the
 command queue flushed and holding a channel before its lane sees a start or stop, flushed outcomes in push order, the
 epoch set at `NEN_CFG_SMALL`, event records in event order, the notch outputs, the front-end restart fill and reset
-crossings, the sample FIFO's read side one register behind its synchronizers, the lane writeback reset, and a sign-off
+crossings, the sample FIFO's read side one register behind its synchronizers, the lane writeback reset, an epoch
+commit in the first cycle of an epoch's presentation or with an older epoch of the same number open, and a sign-off
 that judges recovery, removal and bounded clock crossings. For it `.ci/run` passed on a clean clone (lint, 94 tests
 with the two listed failures, elaboration, the CI proofs, the mutants and coverage, Building and testing), the changed
 blocks and the blocks routed before that sign-off were laid out again where machine time allowed (Layouts), and `make
-top-r1`, `make top-50ms` and `make acq-trials` ran on these sources. The figures name the sources they ran on, and
+top-r1`, `make top-50ms` and `make acq-trials` ran on these sources before the epoch gatherer's last two mends. The
+figures name the sources they ran on, and
 every miss and open item is under Known issues.
 
 ```
@@ -72,7 +74,7 @@ The full table with every figure is under Measured results, each with the make t
 | every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms; 710 cycles (1.8 us) over the 2 ms slice | `make top-r1`, `make test T=top_r1` |
 | no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
 | PPS within one core cycle of its instant, error word exactly the residual | every edge cycle and residual equal to a cycle-by-cycle reference on the unit, and to the time-base model at the top with each commit cycle fitted within its register write | `make test T=time_pps`, `make test T=top_time` |
-| 384 MHz at the slow corner | `nen_top` synthesized whole on the submitted RTL with +21.6 ps setup at WC and every clock crossing bound met; 28 blocks routed with no negative setup or hold slack at WC and BC, 26 of them under the current sign-off with recovery, removal and the clock crossing bounds met too (Layouts); `nen_dma` missed after three attempts; `nen_lock_core` not routed | `make synth`, `make pnr BLOCK=<unit>` |
+| 384 MHz at the slow corner | `nen_top` synthesized whole with +21.6 ps setup at WC, on the RTL before the epoch gatherer's two mends of design review rows A36 and A37, and every clock crossing bound met; 28 blocks routed with no negative setup or hold slack at WC and BC, 26 of them under the current sign-off with recovery, removal and the clock crossing bounds met too (Layouts); `nen_dma` missed after three attempts; `nen_lock_core` not routed | `make synth`, `make pnr BLOCK=<unit>` |
 
 ## Status
 
@@ -101,8 +103,9 @@ track (`top_cmd_restart`), a command that a pass in flight applied before a band
 (`top_cmd_loss`), flushed outcomes of a channel leave in push order (`top_cmd_order`), event records of different
 inputs leave in event order (`top_event_order`), a held notch weight and zero belong to one entry (`top_notch_snap`),
 and the front ends drop nothing after a core reset at the nominal rate (`top_fe_core_reset`). A band reset at a swept
-delay around the epoch latch of a pass in flight leaves every epoch record set correct (`top_epoch_loss`), and
-`make top-small` runs the port, command and epoch scenarios at `NEN_CFG_SMALL`. `make cdc` checks on
+delay around the epoch latch of a pass in flight leaves every epoch record set correct (`top_epoch_loss`), epoch
+commits at random cycles of period-0 schedules leave every epoch completed or dropped and counted, and the last
+schedule's epochs all complete (`top_epoch_commit`), and `make top-small` runs the port, command and epoch scenarios at `NEN_CFG_SMALL`. `make cdc` checks on
 the RTL that each sample clock stays in its own domain up to the front-end FIFOs, and that no register takes data or
 an enable from a register that another reset clears asynchronously. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
 
@@ -115,7 +118,7 @@ an enable from a register that another reset clears asynchronously. Every unit h
 | `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, all 72 channels at the top level (`top_50ms`, `top_r1`), both laid out on ASAP7 |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured on the unit, closed loops bit-exact at the top level (`top_codes`, `top_r1`), laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model, also at the top level (`top_lock`, `top_fe`), C/N0 within 1 dB on the unit and on the model chain only (`make top-lock-long`), `nen_lock_front`, `nen_lock_post` and `nen_lock_regs` laid out on ASAP7, `nen_lock_core` not |
-| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, one entry per channel of the configuration per epoch, band loss, epoch sample entry times and band skew | built and tested, also at `NEN_CFG_SMALL` (`epoch_small`), all 72 channels per epoch at the top level (`top_epoch`, `top_epoch_set`), entry times exact on the unit (`time_entry`) and only bounded at the top, `nen_epoch` laid out on ASAP7 with the RAM wrapper's falling-edge stage before its entry write data came from a register, `nen_time_entry` laid out on ASAP7 |
+| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, one entry per channel of the configuration per epoch, band loss, epoch sample entry times and band skew | built and tested, also at `NEN_CFG_SMALL` (`epoch_small`), all 72 channels per epoch at the top level (`top_epoch`, `top_epoch_set`), epoch commits at random cycles (`top_epoch_commit`), entry times exact on the unit (`time_entry`) and only bounded at the top, `nen_epoch` laid out on ASAP7 on the current sources, `nen_time_entry` laid out on ASAP7 |
 | `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there (`make acq-trials`, 496 of 500), jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), ten of its sub-units laid out on ASAP7 (the FFT stage module, peak search, replica, code spectrum, coherent and non-coherent sums, record, capture, registers, wipe) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps handed over oldest first, epoch schedule | built and tested, also at the top level (`top_time`, `top_epoch`, `top_event_order`, the commit cycles fitted within their register writes), laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, also at the top level (`top_axi`, `top_cmds`, `top_cmd_order`), bounded proof of the command queue, with the channel's flush and hold at a start or stop commit (`dma_cmdq`, `regs_chan`), not laid out (Known issues) |
@@ -185,9 +188,10 @@ points and all 21 cover points hit, from 81 of 83 tests. The commits after that 
 ## Measured results
 
 Each figure names the make target that measured it. Targets are the requirements' figures. `make top-r1`, `make
-top-50ms` and `make acq-trials` ran on the RTL of commit 952a652, which is the RTL submitted here. `make top-acq` ran
+top-50ms` and `make acq-trials` ran on the RTL of commit 952a652, which is the RTL submitted here but for the epoch
+gatherer's mends of design review rows A36 and A37. `make top-acq` ran
 on that of commit d4355cc, before the command queue's hold and the FIFO's read-side register. The full-design `make
-synth` ran on the submitted RTL. `make top-lock-long`, the reduced top's synthesis and the gate-level runs were made
+synth` ran on the RTL of commit 8779cf7, the same as 952a652. `make top-lock-long`, the reduced top's synthesis and the gate-level runs were made
 on earlier sources, before the mends of design review rows A21 to A35, and were not run again (Known issues). Their
 slices in `make test` and every unit test of the changed units ran on the current sources.
 
@@ -218,7 +222,7 @@ slices in `make test` and every unit test of the changed units ran on the curren
 | accumulators after 20 ms of full-scale input at +100 ppm, every tap at 80 per sample | 76,807,680 on 24 of 24 taps in both signs, no wrap | no overflow of the 32-bit accumulators | `make test T=lane` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis on the submitted RTL: cells, setup slack at WC, hold at BC, tightest clock crossing | 1,462,301 cells (158 macros, 228,397 flops), +21.6 ps, +28.3 ps, read pointer +1,137.7 ps of its 1,302 ps bound (56 min at `NUM_CORES=2`, peak 5.6 GB) | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis on the RTL of commit 8779cf7 (the submitted RTL but for the epoch gatherer's mends A36 and A37): cells, setup slack at WC, hold at BC, tightest clock crossing | 1,462,301 cells (158 macros, 228,397 flops), +21.6 ps, +28.3 ps, read pointer +1,137.7 ps of its 1,302 ps bound (56 min at `NUM_CORES=2`, peak 5.6 GB) | no negative slack at 2.604 ns | `make synth` |
 | synthesis setup slack at WC before the RAM wrappers' falling-edge stage: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 367,940 cells (98 macros), +486.8 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
@@ -263,7 +267,7 @@ issues.
 | `nen_lock_regs` | `make pnr BLOCK=nen_lock_regs` | +869.3 / +1,460.5 | +60.1 / +36.6 | 0, 0 | First routed layout, sources f0232fb: 27,441 cells, 32,100 after the flow, die 11,139 um2 at 43%. Recovery +1,222.3 / +1,671.9, removal +60.8 / +52.8. An earlier attempt was stopped in detailed routing by the kernel's out-of-memory handler. |
 | `nen_lock_front` | `make pnr BLOCK=nen_lock_front` | +1,012.5 / +1,856.2 | +35.6 / +22.0 | 0, 0 | Routed again under the current sign-off, sources d4355cc: 12,661 cells, 13,533 after the flow, die 5,009 um2 at 42%. Recovery +2,051.1 / +2,068.5, removal +35.7 / +35.9. |
 | `nen_lock_post` | `make pnr BLOCK=nen_lock_post` | +801.3 / +1,212.4 | +41.5 / +26.3 | 0, 0 | 6,491 cells on the current sources. Also inside `nen_lock_core`. Routed again under the current sign-off: recovery +2,049.2 / +2,067.4, removal +40.9 / +42.0. |
-| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +372.2 / +860.5 | +60.2 / +25.6 | 0, 0 | Current sources (channel count from the configuration, entry write data from a register). 24,418 cells and 2 macros, 30,254 after the flow, die 23,297 um2 at 42%. Recovery +652.7 / +686.7, removal +53.6 / +59.1. |
+| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +445.2 / +886.7 | +38.5 / +11.7 | 0, 0 | Sources 7440d3b, the submitted RTL (a commit cuts the buffer of the presented epoch, also one opened in the commit's cycle): 24,139 cells and 2 macros, 31,723 after the flow, die 26,485 um2 at 37%, the lanes' latch ports on three die edges (`syn/io/nen_epoch.tcl`). Recovery +657.1 / +688.1, removal +41.9 / +55.1. On these pins it also routed clean on the sources with the cut at opening alone (dfb033d). The first attempt on those, with the pins placed beside their logic at 40%, overflowed in global routing along the edge where the latch pins gathered (synthesis chapter). |
 | `nen_time` | `make pnr BLOCK=nen_time` | +872.1 / +1,352.1 | +51.9 / +20.2 | 0, 0 | Current sources (event records oldest first). 14,230 cells, 18,347 after the flow, die 5,835 um2 at 45%. Recovery +1,385.6 / +1,744.9, removal +46.8 / +43.7. |
 | `nen_time_entry` | `make pnr BLOCK=nen_time_entry` | +816.1 / +1,472.4 | +70.8 / +37.4 | 0, 0 | 5,156 cells, 6,721 after the flow, die 2,226 um2 at 46%. Recovery +1,553.2 / +1,825.4, removal +45.1 / +46.5. |
 | `nen_dma` | `make pnr BLOCK=nen_dma` (miss) | +248.5 after clock tree synthesis | +31.5 after clock tree synthesis | not routed | All three attempts stopped in global routing. The third, on the current sources with each port group on a die edge of its own (`syn/io/nen_dma.tcl`), cut the overflow from 3,573 to 461, now at the right edge where the 1,530 `lane_cmd_o` pins pass three macros of the command store. Best figure after clock tree synthesis with placement parasitics, worst over both corners: setup +248.5, hold +31.5, recovery +512.2, removal +58.7 (35,528 cells, 45,286 after clock tree synthesis). |
@@ -299,9 +303,10 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - Some outcomes of the interface chapter have limited checks. The shared top-level bench runs only `NEN_CFG_DEFAULT` in `make test`. `make top-small` runs its scenarios of the ports, commands and epochs at `NEN_CFG_SMALL` outside `make test`, and all pass except `top_cmds`, whose eight channel roles need more channels than the four of that configuration (it fails at its first start commit on a channel past 3). The other `NEN_CFG_SMALL` limits, other than those of acquisition, the epoch set and the `CH_COMMIT` channel check, are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433 at the default size, 22 at `NEN_CFG_SMALL`, where no band-reset flush meets the push). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
-- `make top-r1`, `make top-50ms` and `make acq-trials` ran on the submitted RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
+- `make top-r1`, `make top-50ms` and `make acq-trials` ran on the submitted RTL but for the epoch gatherer's mends of design review rows A36 and A37, and the full-design `make synth` on the same RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
 - `top_epoch_loss_lane` fails: after a band's time loss the lane sends a present latch from each pass that runs on, the running and the loaded one (two per lane, where the lane chapter's start hold bound counts one), and a `LatchStopped` entry for a context whose latch of the same epoch had already left it, against the lane's one entry per context and epoch. The epoch gatherer keeps the first entry of each channel and drops entries of the reset band from the loss on, so every epoch record is correct (`top_epoch_loss`, 42 sets bit-exact). With one more entry the lane's start wait after a time loss can be six cycles longer than the chapter's 211, a bound that is not asserted (43 cycles measured by `lane_unit`).
 - Synchronizer metastability is simulated only as one extra destination edge per changing bit (`NEN_SYNC_JITTER`, run by `fe_reset_jitter` and `common_fifo_async_jitter`, and outside `make test` on `fe_reset`, `fe_restart`, `fe_cdc` and `fe_overflow` for 60 seeds each at two sample clock phases, all passing). Metastability lasting past one edge, Gray-bus skew at the first stages (bounded only by the crossing constraints), a reset released close to an edge, and the synthesized netlist remain argued, not simulated.
+- Found by reading, neither tested nor mended: `nen_top` registers each band's epoch due flag from the epoch index of the cycle before, and in the cycle before `nen_time` presents a newly committed schedule's first epoch its index holds the new low word with the old high word, which is formed one cycle later. In the first cycle of epoch 0 the flag therefore comes from that half-formed index. Where the new first index's upper 32 bits exceed the old ones (a first schedule committed more than 2^32 samples, about 89 s, after the band started, while the index still holds its reset value) and no gatherer buffer is busy, every lane of the band is offered epoch 0 at once, although the top-level chapter holds an epoch back until the front end has reached the block before its sample. After an advance the same half-formed index occurs at a carry into the high word, where the gatherer's offer hold, still set by the previous epoch's buffer, covers it.
 - A band's time loss reaches the command queue and the lanes on one net, so the queue always sees it no later than the lanes. No assertion guards that order, and a register slice added on the queue's branch alone would reopen the window that the channel event's answer closes for commits. The queue's `!held` term in its dispatch choice only saves wasted dispatches (the abort drops a held one too), so no test tells it apart.
 - The `lane` bench's random scenario judges no command under the lane chapter's never-late rule, because loop updates, epochs and status backpressure fall into every window. The rule is checked by its own scenario (`commands_around_dispatch`, 224 commands), in which no command came out late more than 5 cycles ahead of its dispatch, so guards of 6 to 24 cycles cannot be told apart.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
@@ -314,7 +319,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of eleven unit benches, among them `acq_small_macros` with the acquisition unit at `NEN_CFG_SMALL`. Every other bench, the top level and the acquisition unit at its default size included, runs the behavioral arrays, which have no stage.
-- The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter). Recovery, the worst of each block, is met in every routed block with RAM wrappers laid out under the current sign-off: `nen_epoch` (+652.7 / +686.7 ps), `nen_chctx` (+751.6 / +749.6 ps), `nen_acq_peak` (+738.8 / +752.8 ps), `nen_acq_ncoh` (+807.2 / +788.4 ps), `nen_smem` (+746.3 / +750.8 ps), `nen_code_ram` (+751.5 / +753.6 ps), `nen_acq_coh` (+606.4 / +686.3 ps), `nen_acq_wipe` (+696.6 / +706.9 ps) and `nen_acq_spec` (+613.4 / +694.7 ps), `nen_loop` (+652.3 / +705.9 ps). It is not known in the full design, where `rst_ni` reaches some 70,000 loads. `make gate-reset` shows the flags known after a reset from X on the reduced netlist.
+- The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter). Recovery, the worst of each block, is met in every routed block with RAM wrappers laid out under the current sign-off: `nen_epoch` (+657.1 / +688.1 ps), `nen_chctx` (+751.6 / +749.6 ps), `nen_acq_peak` (+738.8 / +752.8 ps), `nen_acq_ncoh` (+807.2 / +788.4 ps), `nen_smem` (+746.3 / +750.8 ps), `nen_code_ram` (+751.5 / +753.6 ps), `nen_acq_coh` (+606.4 / +686.3 ps), `nen_acq_wipe` (+696.6 / +706.9 ps) and `nen_acq_spec` (+613.4 / +694.7 ps), `nen_loop` (+652.3 / +705.9 ps). It is not known in the full design, where `rst_ni` reaches some 70,000 loads. `make gate-reset` shows the flags known after a reset from X on the reduced netlist.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter). Both pass on the current sources. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
