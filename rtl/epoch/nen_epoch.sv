@@ -126,9 +126,9 @@ module nen_epoch
     assign absent_mask = {{ChannelsPerBand{buf_q[p].lost[1]}}, {ChannelsPerBand{buf_q[p].lost[0]}}} |
         {Channels{buf_q[p].cut}};
     assign full[p] = open_q[p] && ((buf_q[p].have[Channels-1:0] | absent_mask) == '1);
-    // An epoch commit cuts short the buffer of the epoch still being handed to the lanes, which an
-    // epoch of an earlier schedule with the same number may share. An epoch opened in the commit's
-    // cycle is cut at its opening (below).
+    // An epoch commit cuts short the buffer that the epoch still being handed to the lanes took, and
+    // not every buffer of its number, because numbers restart at each commit. An epoch opened in the
+    // commit's cycle is cut at its opening (below).
     assign cut_now[p] = epoch_commit_i && open_q[p] && current_mask[p];
   end
 
