@@ -722,8 +722,8 @@ Unit tests
        and all 5 epochs of the last schedule completed. At the default size (``make test T=top_epoch_commit``, 25 s
        of simulation) 394 commits gave 82 sets, 45 of them cut, and no commit met an epoch's first cycle, so that
        case is required only at ``NEN_CFG_SMALL`` and is run at both sizes by ``epoch_unit`` and ``epoch_small``
-       (A36). Before the gatherer's cut followed the presented epoch's buffer the test failed at ``NEN_CFG_SMALL``
-       with an older epoch 0 written cut (A37).
+       (A36). On the RTL before both mends it fails at ``NEN_CFG_SMALL`` with no set completed after the first commit
+       in an epoch's first cycle, and with the cut at opening alone it fails with an older epoch 0 written cut (A37).
    * - ``top_cmd_restart``
      - Scenario ``+scenario=cmd_restart`` of the shared top-level bench. Six vector channels, each alone on its lane,
        are restarted in 32 rounds on the block just published or the next, with the start commit 0 to 320 cycles
