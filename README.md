@@ -13,10 +13,11 @@ command queue flushed and holding a channel before its lane sees a start or stop
 epoch set at `NEN_CFG_SMALL`, event records in event order, the notch outputs, the front-end restart fill and reset
 crossings, the sample FIFO's read side one register behind its synchronizers, the lane writeback reset, an epoch
 commit in the first cycle of an epoch's presentation or with an older epoch of the same number open, and a sign-off
-that judges recovery, removal and bounded clock crossings. For it `.ci/run` passed on a clean clone (lint, 94 tests
+that judges recovery, removal and bounded clock crossings. For it `.ci/run` passed on a clean clone (lint, 95 tests
 with the two listed failures, elaboration, the CI proofs, the mutants and coverage, Building and testing), the changed
 blocks and the blocks routed before that sign-off were laid out again where machine time allowed (Layouts), and `make
-top-r1`, `make top-50ms` and `make acq-trials` ran on these sources before the epoch gatherer's last two mends. The
+top-r1` and `make acq-trials` ran on these sources before the epoch gatherer's last two mends, and `make top-50ms`
+after them. The
 figures name the sources they ran on, and
 every miss and open item is under Known issues.
 
@@ -179,17 +180,19 @@ because instrumenting every file more than doubled its C++ compile (2,409 agains
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
 On a clean clone of the RTL and testbench submitted here (an empty build folder and an empty HOME) `.ci/run` passed in
-70 minutes (4,181 s) pinned to two processors (`taskset -c 0-1`) while layouts and long runs used the other six:
-`make test` 92 passed with `top_epoch_loss_lane` and `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make
-mutants` 32 killed, 2 waived and 4 proved, and `make coverage` 99.5% of 1,482 line points, 99.1% of 1,850 branch
-points and all 21 cover points hit, from 81 of 83 tests. The commits after that run change only documents.
+101 minutes (6,072 s) pinned to two processors (`taskset -c 0-1`) while a layout and long runs used the other six, with
+its top-level compile stopped for about five minutes to leave memory to the layout's detailed routing: `make test` 93
+passed with `top_epoch_loss_lane` and `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 34
+killed, 2 waived and 4 proved, and `make coverage` 99.5% of 1,482 line points, 99.1% of 1,850 branch points and all 21
+cover points hit, from 82 of 84 tests. The commits after that run change only documents and one comment in
+`nen_epoch`, after which lint and its unit tests were run again.
 `.ci/run` prints no time per target, and it has not been timed on an idle machine.
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. `make top-r1`, `make
-top-50ms` and `make acq-trials` ran on the RTL of commit 952a652, which is the RTL submitted here but for the epoch
-gatherer's mends of design review rows A36 and A37. `make top-acq` ran
+Each figure names the make target that measured it. Targets are the requirements' figures. `make top-50ms` ran on the
+submitted RTL. `make top-r1` and `make acq-trials` ran on the RTL of commit 952a652, which is the RTL submitted here
+but for the epoch gatherer's mends of design review rows A36 and A37. `make top-acq` ran
 on that of commit d4355cc, before the command queue's hold and the FIFO's read-side register. The full-design `make
 synth` ran on the RTL of commit 8779cf7, the same as 952a652. `make top-lock-long`, the reduced top's synthesis and the gate-level runs were made
 on earlier sources, before the mends of design review rows A21 to A35, and were not run again (Known issues). Their
@@ -213,7 +216,7 @@ slices in `make test` and every unit test of the changed units ran on the curren
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | channel commit with the channel's pass in flight, offer to handshake (busy clears after it) | at most 651 cycles over three restarts | about 750 cycles with no holds (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
-| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, 65,228 checks (41 min each, side by side) | no sample dropped over 50 ms | `make top-50ms` |
+| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, 65,228 checks (53 min each, side by side, after a 23-minute build, on the submitted RTL) | no sample dropped over 50 ms | `make top-50ms` |
 | the same over 2 ms, band 0 at +100 ppm and band 1 at -100 ppm | 112 dump records bit-exact, 0 samples dropped, 0 records dropped | no sample dropped | `make test T=top_50ms` |
 | scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), 1,512 dumps bit-exact (19 min) | within 10 us (3,840 cycles) | `make top-r1` |
 | the same over 2 ms (216 updates, each at its dump sample) | 710 cycles (1.8 us) | within 10 us (3,840 cycles) | `make test T=top_r1` |
@@ -299,11 +302,11 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies. The miters of m007, m020 and both of m033 were run again on the current sources with the commands of `doc/mutants.rst` and prove the same depths. On a machine loaded about fourfold the m033 miter of `nen_acq_search` took 14.5 minutes, and a first attempt stopped at the 20-minute limit of `dv/mutants/miter.sh` undecided. The ROM of m032 has not changed since its proof. `make mutants` takes all four from `dv/mutants/proved.txt` without proving them again, so a change to their modules needs `make mutant-miter` or `make mutant-proof` run again by hand. All five proofs of `doc/mutants.rst` passed again on the current RTL.
 - Lint waivers are the `verilator lint_off` regions in `rtl/` (69 `SYNCASYNCNET`, 42 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. At 66 assertion sections a `SYNCASYNCNET` waiver is placed because the reset that disables the assertions also counts as a synchronous use for Verilator, which reports it in some lint builds and not in others. `make lint` fails without each of six of them, and the other 60 have not been tried without theirs, so some may be unneeded.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `.ci/run` took 70 minutes (4,181 s) on two processors, past the half-hour aim for the six CI targets, with layouts and long runs on the other six processors, so `make test` is past its ten-minute aim. On eight processors, on an earlier tree of this release with fewer tests, `.ci/run` took 14 minutes from its start to the end of `make test`. It has not been timed on an idle machine.
+- `.ci/run` took 101 minutes (6,072 s) on two processors, past the half-hour aim for the six CI targets, with a layout and long runs on the other six processors and its top-level compile stopped for about five minutes, so `make test` is past its ten-minute aim. On eight processors, on an earlier tree of this release with fewer tests, `.ci/run` took 14 minutes from its start to the end of `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - Some outcomes of the interface chapter have limited checks. The shared top-level bench runs only `NEN_CFG_DEFAULT` in `make test`. `make top-small` runs its scenarios of the ports, commands and epochs at `NEN_CFG_SMALL` outside `make test`, and all pass except `top_cmds`, whose eight channel roles need more channels than the four of that configuration (it fails at its first start commit on a channel past 3). The other `NEN_CFG_SMALL` limits, other than those of acquisition, the epoch set and the `CH_COMMIT` channel check, are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433 at the default size, 22 at `NEN_CFG_SMALL`, where no band-reset flush meets the push). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
-- `make top-r1`, `make top-50ms` and `make acq-trials` ran on the submitted RTL but for the epoch gatherer's mends of design review rows A36 and A37, and the full-design `make synth` on the same RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
+- `make top-50ms` ran on the submitted RTL. `make top-r1` and `make acq-trials` ran on the submitted RTL but for the epoch gatherer's mends of design review rows A36 and A37, and the full-design `make synth` on the same RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
 - `top_epoch_loss_lane` fails: after a band's time loss the lane sends a present latch from each pass that runs on, the running and the loaded one (two per lane, where the lane chapter's start hold bound counts one), and a `LatchStopped` entry for a context whose latch of the same epoch had already left it, against the lane's one entry per context and epoch. The epoch gatherer keeps the first entry of each channel and drops entries of the reset band from the loss on, so every epoch record is correct (`top_epoch_loss`, 42 sets bit-exact). With one more entry the lane's start wait after a time loss can be six cycles longer than the chapter's 211, a bound that is not asserted (43 cycles measured by `lane_unit`).
 - Synchronizer metastability is simulated only as one extra destination edge per changing bit (`NEN_SYNC_JITTER`, run by `fe_reset_jitter` and `common_fifo_async_jitter`, and outside `make test` on `fe_reset`, `fe_restart`, `fe_cdc` and `fe_overflow` for 60 seeds each at two sample clock phases, all passing). Metastability lasting past one edge, Gray-bus skew at the first stages (bounded only by the crossing constraints), a reset released close to an edge, and the synthesized netlist remain argued, not simulated.
 - Found by reading, neither tested nor mended: the epoch gatherer matches an entry time or skew strobe to an open epoch by its number alone. Numbers restart at each epoch commit, so when an older schedule's epoch is still open, taking the entries of lanes that already took it, while the sample of the new schedule's epoch of the same number leaves the front end, the older epoch's record takes the new epoch's entry time and skew. No test commits a schedule whose first sample lies just ahead while an epoch of the one before is still open (`top_epoch_commit` puts its period-0 samples behind the front end, where no strobe comes).
