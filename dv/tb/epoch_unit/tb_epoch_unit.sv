@@ -785,7 +785,6 @@ module tb_epoch_unit #(
     epoch_c older;
     epoch_c second;
     epoch_c newer;
-    int unsigned percent = ready_percent;
     strobes_on = 1'b0;
     number = 0;
     next_index += 64'd96_000_000;
@@ -813,7 +812,6 @@ module tb_epoch_unit #(
         epoch_commit = 1'b0;
       end
     join
-    ready_percent = percent;
     drain();
     check(!newer.allocated, "epoch of the same number found a free buffer");
     check(older.cut_at < 0 && second.cut_at < 0, "an epoch handed to every lane was cut");

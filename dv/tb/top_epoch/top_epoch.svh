@@ -294,13 +294,6 @@
     longint first_stray;
     longint last_stray;
 
-    function automatic logic [127:0] model_beat(chandle h, int record, int beat);
-      return {
-        64'(nen_model_epoch_word(h, record, 2 * beat + 1)),
-        64'(nen_model_epoch_word(h, record, 2 * beat))
-      };
-    endfunction
-
     // An entry time must lie between the capture edge of its sample and a bound on the crossing and
     // front-end latency, since the exact cycle is internal to the block.
     localparam longint EntryLatencyMax = 400;

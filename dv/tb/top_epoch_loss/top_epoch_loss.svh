@@ -80,30 +80,6 @@
     int era[Bands];
     longint time_zero;
 
-    function automatic int unsigned pick(int unsigned low, int unsigned high);
-      return low + next_random() % (high - low + 1);
-    endfunction
-
-    // Vector track on a C/A code with random NCO settings, not on the signal.
-    function automatic chan_cfg_t loss_cfg(longint start_block);
-      chan_cfg_t cfg = '0;
-      int prns[6] = '{1, 2, 3, 5, 12, 7};
-      cfg.code = ca_code(ca_taps(prns[pick(0, 5)]));
-      default_taps(cfg);
-      cfg.mode = ModeVector;
-      cfg.int_periods = IntPeriodsWidth'(pick(1, 2));
-      cfg.first_dump_epoch = 32'(pick(1, 2));
-      cfg.carr_step = CarrPhaseWidth'(int'(pick(0, 900_000)) - 450_000);
-      cfg.carr_phase = next_random();
-      cfg.code_step = CodeFracWidth'(longint'((ChipRate / SampleRate) * 281474976710656.0) +
-                                     longint'(pick(0, 1_000_000_000)) - 500_000_000);
-      cfg.code_chip = CodeChipWidth'(pick(0, 1022));
-      cfg.code_frac = {16'(next_random()), 32'(next_random())};
-      cfg.start_block = block_num_t'(start_block);
-      cfg.code_state = model_start_state(cfg);
-      return cfg;
-    endfunction
-
     function automatic bit used_channel(int channel);
       return (channel % LaneContexts) < ContextsUsed;
     endfunction
@@ -115,7 +91,7 @@
         t.channel = c;
         t.band = b;
         t.era = era[b];
-        t.cfg = loss_cfg(start_block);
+        t.cfg = random_vector_cfg(start_block);
         t.start_index = start_block * 512;
         t.end_index = 64'h7fff_ffff_ffff_ffff;
         t.ring = ring_model[b];
@@ -403,13 +379,6 @@
       if (kind == int'(LatchPresent) && k >= 0) present_entry(h, k, sets[s].index[b]);
       else nen_model_epoch_entry(h, channel, kind, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
       return kind;
-    endfunction
-
-    function automatic logic [127:0] model_beat(chandle h, int record, int beat);
-      return {
-        64'(nen_model_epoch_word(h, record, 2 * beat + 1)),
-        64'(nen_model_epoch_word(h, record, 2 * beat))
-      };
     endfunction
 
     // Every set that has left by now, in order, against the model.
