@@ -91,6 +91,8 @@ module nen_epoch
   // BUFFER STATE
   logic           [Buffers-1:0] busy_q;  // holds an epoch, open or being written out
   logic           [Buffers-1:0] open_q;  // still taking entries
+  logic           [Buffers-1:0] stale_q;  // epoch of a schedule before the latest commit
+  logic           [Buffers-1:0] skew_stale_q;  // stale_q one cycle later
   logic                         oldest_q;
   epoch_buf_t     [Buffers-1:0] buf_q;
   logic           [  Bands-1:0] band_absent_q;
@@ -131,6 +133,16 @@ module nen_epoch
     // commit's cycle is cut at its opening (below).
     assign cut_now[p] = epoch_commit_i && open_q[p] && current_mask[p];
   end
+
+  // STROBE TARGETS
+  // The time base numbers its strobes from zero again after each commit, so a strobe goes only to a buffer of the
+  // schedule that sent it. Its entry strobe of a sample arrives at the latest in the commit's cycle, and the skew
+  // one cycle later.
+  logic [Buffers-1:0] entry_taker;
+  logic [Buffers-1:0] skew_taker;
+
+  assign entry_taker = busy_q & open_q & ~stale_q;
+  assign skew_taker  = busy_q & open_q & ~skew_stale_q;
 
   // RAM BANKS
   logic                         read;
@@ -277,6 +289,8 @@ module nen_epoch
     if (!rst_ni) begin
       busy_q <= '0;
       open_q <= '0;
+      stale_q <= '0;
+      skew_stale_q <= '0;
       oldest_q <= 1'b0;
       buf_q <= '0;
       band_absent_q <= '0;
@@ -317,7 +331,7 @@ module nen_epoch
 
         // entry times and skew of the band samples
         for (int b = 0; b < Bands; b++) begin
-          if (busy_q[p] && open_q[p] && entry_i[b].valid && entry_i[b].number == buf_q[p].number) begin
+          if (entry_taker[p] && entry_i[b].valid && entry_i[b].number == buf_q[p].number) begin
             buf_q[p].measured[b] <= 1'b1;
             buf_q[p].damaged[b]  <= entry_i[b].damaged;
             if (b == 0) begin
@@ -327,9 +341,14 @@ module nen_epoch
             end
           end
         end
-        if (busy_q[p] && open_q[p] && skew_i.valid && skew_i.number == buf_q[p].number) begin
+        if (skew_taker[p] && skew_i.valid && skew_i.number == buf_q[p].number) begin
           buf_q[p].skew_known <= 1'b1;
           buf_q[p].skew <= skew_i.skew;
+        end
+
+        skew_stale_q[p] <= stale_q[p];
+        if (epoch_commit_i) begin
+          stale_q[p] <= 1'b1;
         end
 
         // band resets and schedule commits complete the open epochs
@@ -358,6 +377,8 @@ module nen_epoch
         // absence and is cut short like any epoch still being handed to the lanes.
         buf_q[free_index].lost <= band_absent_q | time_lost_i;
         buf_q[free_index].cut <= epoch_commit_i;
+        stale_q[free_index] <= epoch_commit_i;
+        skew_stale_q[free_index] <= epoch_commit_i;
       end
 
       // the oldest pointer follows the buffer that will complete next
@@ -476,6 +497,26 @@ module nen_epoch
         buf_q[p].cut && !cut_seen_q[p] |-> commit_seen_q && buf_q[p].number == commit_number_q &&
         buf_q[p].band0_index == commit_index_q);
   end
+
+  // The strobe targets above rely on the time base sending no entry strobe in the cycle after a commit
+  // and no skew strobe in the second.
+  logic commit_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_past_q <= 1'b0;
+    end else begin
+      commit_past_q <= epoch_commit_i;
+    end
+  end
+
+  for (genvar b = 0; b < Bands; b++) begin : g_entry_sva
+    NoEntryAfterCommit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_past_q |-> !entry_i[b].valid);
+  end
+
+  NoSkewAfterCommit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_past_q |=> !skew_i.valid);
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_sva
     LatchHeld :
