@@ -367,7 +367,9 @@ module nen_top
   // before the one that holds the band's epoch sample. A lane with no context to latch takes an
   // epoch at once, so without this the schedule would run ahead of the samples and the gatherer
   // would write epochs long before their sample. A band that has delivered no sample since the
-  // reset is not held back.
+  // reset is not held back. The schedule forms a new index in two steps while it is not valid,
+  // so the due flag is taken only from a valid index, and an epoch is first offered in the
+  // cycle after it becomes valid.
   //
   // No epoch is offered while the gatherer holds it back, which it does until the buffer of the
   // previous epoch is free. A lane and its crossing slice queue up to three epochs, and the
@@ -398,7 +400,8 @@ module nen_top
           band_started_q[b]    <= 1'b1;
           band_next_block_q[b] <= block_num_t'(fe_sample[b].index >> BlockOffsetWidth) + 1'b1;
         end
-        epoch_due_q[b] <= !band_started_q[b] || (band_next_block_q[b] >= epoch_block);
+        epoch_due_q[b] <= epoch_sched.valid &&
+            (!band_started_q[b] || (band_next_block_q[b] >= epoch_block));
       end
     end
   end
@@ -713,6 +716,29 @@ module nen_top
   /* verilator lint_off SYNCASYNCNET */
   EpochAdvanceOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_advance |=> !epoch_advance);
+
+  // The due flag of an offer comes from a whole index, the one presented in the cycle before.
+  logic          sched_valid_past_q;
+  sample_index_t band0_index_past_q;
+  sample_index_t band1_index_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_valid_past_q <= 1'b0;
+      band0_index_past_q <= '0;
+      band1_index_past_q <= '0;
+    end else begin
+      sched_valid_past_q <= epoch_sched.valid;
+      band0_index_past_q <= epoch_sched.band0_index;
+      band1_index_past_q <= epoch_sched.band1_index;
+    end
+  end
+
+  EpochOfferFromWholeIndex :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      epoch_valid != '0 |-> sched_valid_past_q &&
+      band0_index_past_q == epoch_sched.band0_index &&
+      band1_index_past_q == epoch_sched.band1_index);
 
   for (genvar g = 0; g < Lanes; g++) begin : g_sva
     EpochHeld :
