@@ -36,7 +36,13 @@ hold a lane for at most about 72 cycles when all six lanes send at once, once pe
 * the entry's epoch number equals the buffer's, and its index equals the buffer's index of the entry's band
   (channels 0 to 35 are band 0);
 * the entry's band is not reported absent for that epoch, and the epoch was not cut short (below);
-* the buffer has no entry of that channel yet.
+* the buffer has no entry of that channel yet;
+* the buffer holds an epoch from before the latest epoch commit, or no such buffer is busy.
+
+The last rule is needed because an epoch of a new schedule can have the number and indices of an epoch still open
+from before the commit, for example when the same first index is committed twice. No lane is offered an epoch of the
+new schedule while a buffer of an earlier one is busy, so every entry that arrives meanwhile belongs to the earlier
+schedule.
 
 Any other entry is taken and dropped, which is what happens to the entries of a dropped epoch and to late entries of
 a band that was reported absent. With the entry, the gatherer stores ``locked_i`` of the channel as it stands in the
@@ -293,6 +299,8 @@ checks that no other epoch holds a buffer. Its cases:
 * band 1, then band 0, reset with an epoch open at band-0 indices near 4.8 billion, the following epochs with the
   band absent, and the commit that brings it back;
 * a schedule commit 40 cycles into a presented epoch;
+* the same first index and offset committed again in the cycle after every lane took epoch 0, while that epoch
+  still takes entries, so that both buffers hold an epoch 0 with the same indices;
 * a schedule that runs ahead of the samples, as before a band has started, with lane models that queue up to three
   epochs as a lane and its crossing slice do: seven epochs ignoring ``offer_hold_o`` (the lanes queue three and the
   gatherer must drop some, as it did at the top level), then seven honouring it (none dropped, all seven written);

@@ -117,6 +117,12 @@ module nen_epoch
   assign free_index = busy_q[0];
   assign current_mask = (current_valid_q && epoch_i.valid) ? Buffers'(1) << current_q : '0;
 
+  // While a buffer of an earlier schedule is busy, entries go only to such buffers. An epoch of the new schedule
+  // can repeat the number and indices of an older open one, and no lane is offered it before that buffer is free.
+  logic older_busy;
+
+  assign older_busy = (busy_q & stale_q) != '0;
+
   for (genvar p = 0; p < Buffers; p++) begin : g_match
     logic index_hit;
     logic [Channels-1:0] absent_mask;
@@ -124,7 +130,8 @@ module nen_epoch
     assign index_hit = in_band ? (in_q.index == buf_q[p].band1_index) :
         (in_q.index == buf_q[p].band0_index);
     assign match[p] = in_valid_q && open_q[p] && (in_q.epoch == buf_q[p].number) && index_hit &&
-        !buf_q[p].lost[in_band] && !buf_q[p].cut && !buf_q[p].have[in_q.channel];
+        !buf_q[p].lost[in_band] && !buf_q[p].cut && !buf_q[p].have[in_q.channel] &&
+        (stale_q[p] || !older_busy);
     assign absent_mask = {{ChannelsPerBand{buf_q[p].lost[1]}}, {ChannelsPerBand{buf_q[p].lost[0]}}} |
         {Channels{buf_q[p].cut}};
     assign full[p] = open_q[p] && ((buf_q[p].have[Channels-1:0] | absent_mask) == '1);

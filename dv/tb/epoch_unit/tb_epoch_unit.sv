@@ -821,6 +821,43 @@ module tb_epoch_unit #(
     strobes_on = 1'b1;
   endtask
 
+  // Every lane has taken epoch 0 of a schedule, and the schedule is committed again with the same first index and
+  // band-1 offset in the cycle after, while the time base has not yet presented epoch 1. Both buffers then hold an
+  // epoch 0 with the same indices. The older one takes the entries the lanes send for it, and the new one is held
+  // back from the lanes until the older set has left. The lanes then take it and send entries of their own.
+  task automatic scenario_same_first_twice();
+    epoch_c older;
+    epoch_c newer;
+    longint unsigned first;
+    strobes_on = 1'b0;
+    number = 0;
+    next_index += 64'd96_000_000;
+    first   = next_index;
+    older   = next_epoch();
+    gap_max = 40;
+    present(older, 2);
+    gap_max = 12;
+    epoch_commit = 1'b1;
+    @(negedge clk);
+    epoch_commit = 1'b0;
+    number = 0;
+    next_index = first;
+    newer = next_epoch();
+    @(negedge clk);
+    show(newer);
+    @(posedge clk);
+    while (offer_hold) @(posedge clk);
+    check(older.got.and() == 1'b1, "new epoch offered before the older one had its entries");
+    present(newer, 1);
+    drain();
+    check(newer.allocated && newer.got.and() == 1'b1, "new epoch 0 without its own entries");
+    check(older.cut_at < 0 && newer.cut_at < 0, "an epoch cut without a commit in its presentation");
+    check_status("same first index committed twice");
+    number = 0;
+    next_index += 64'd96_000_000;
+    strobes_on = 1'b1;
+  endtask
+
   // The schedule runs ahead of the samples, as it does before a band has started. It presents the next epoch
   // two cycles after every lane model has taken the current one, and each lane model queues up to three epochs,
   // as a lane and its crossing slice do. A lane sends the entries of its oldest epoch once that epoch's samples
@@ -967,6 +1004,7 @@ module tb_epoch_unit #(
     scenario_cut();
     scenario_cut_at_open();
     scenario_cut_spares_older();
+    scenario_same_first_twice();
     scenario_run_ahead(1'b0);
     scenario_run_ahead(1'b1);
     scenario_reset();
