@@ -143,8 +143,8 @@ module nen_epoch
 
   // STROBE TARGETS
   // The time base numbers its strobes from zero again after each commit, so a strobe goes only to a buffer of the
-  // schedule that sent it. Its entry strobe of a sample arrives at the latest in the commit's cycle, and the skew
-  // one cycle later.
+  // schedule that sent it. The last entry strobe of a schedule arrives at the latest in the commit's cycle, and
+  // its skew one cycle later, when the epoch opened in the commit's cycle can take it too.
   logic [Buffers-1:0] entry_taker;
   logic [Buffers-1:0] skew_taker;
 
@@ -385,7 +385,7 @@ module nen_epoch
         buf_q[free_index].lost <= band_absent_q | time_lost_i;
         buf_q[free_index].cut <= epoch_commit_i;
         stale_q[free_index] <= epoch_commit_i;
-        skew_stale_q[free_index] <= epoch_commit_i;
+        skew_stale_q[free_index] <= 1'b0;
       end
 
       // the oldest pointer follows the buffer that will complete next
