@@ -65,9 +65,12 @@ when the record port is ready. The buffer is freed in the cycle after the last r
 Times of the epoch samples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``entry_i`` and ``skew_i`` come from ``nen_time_entry`` (see the time chapter). A strobe whose number equals that of
-an open epoch sets the epoch's entry time of that band, with its damage flag, or its skew. An epoch whose sample left
-the front end before the epoch opened, or whose strobe never came, is written with the time unmeasured.
+``entry_i`` and ``skew_i`` come from ``nen_time_entry`` (see the time chapter). A strobe sets the entry time of its
+band, with its damage flag, or the skew of the open epoch that has the strobe's number and belongs to the schedule
+that sent the strobe. Numbers restart at zero with each commit, so the schedule is told by the strobe's cycle. Entry
+strobes up to the commit's cycle, and skew strobes up to the cycle after it, belong to the epochs opened up to the
+commit's cycle. Later strobes belong to the epochs opened after it. An epoch whose sample left the front end before
+the epoch opened, or whose strobe did not come by the next commit, is written with that time unmeasured.
 
 Band reset
 ~~~~~~~~~~

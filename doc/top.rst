@@ -53,7 +53,9 @@ before the one that holds the band's epoch sample (the front end's block number 
 block). A lane with no context to latch takes an epoch at once, so without this the schedule would run ahead of the
 samples and the gatherer would hand epochs to the ring long before their sample. The lanes still receive every epoch
 at least one block before they can process its sample, because a block is processed only after it is published. A
-band that has delivered no sample since the core reset is not held back.
+band that has delivered no sample since the core reset is not held back. The comparison is registered, and it is made
+only in cycles in which the schedule is valid, because ``nen_time`` forms a new index in two 32-bit steps while the
+schedule is not valid. An epoch is therefore first offered in the cycle after the schedule presents it.
 
 Finally, no lane is offered an epoch while ``nen_epoch`` holds it back (``offer_hold_o``), which it does until the
 buffer of the previous epoch has been written out and freed. A lane and its crossing slice can queue three epochs and
