@@ -552,7 +552,7 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        opening until a core reset. The same buffer also lost the band absence that the commit ends only for later
        epochs.
      - A buffer opened in a commit's cycle is cut at its opening and keeps the band absence. Assertion
-       ``CommitCutsPresented``.
+       ``CommitCutsOpening``.
      - ``epoch_unit`` and ``epoch_small`` (commit 0 to 2 cycles after the opening, with a band absent and with the
        other buffer busy), failing before at the first round and, with the cut alone, at the band-absent round.
    * - A37
@@ -561,7 +561,7 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        buffers busy. The gatherer cut every open buffer whose number matched the presented epoch's, and numbers
        restart at each commit, so the previous schedule's epoch 0, which every lane had taken and which was still
        taking entries, was written cut with two latches lost.
-     - The commit cuts the buffer that the presented epoch holds, and none if it was dropped. Assertions
-       ``CommitCutsOpening`` and ``CutOnlyPresented``.
+     - The commit cuts the buffer that the presented epoch holds, and none if it was dropped. Assertion
+       ``CutOnlyPresented``.
      - ``top_epoch_commit`` at ``NEN_CFG_SMALL``, where it was found, and ``epoch_unit`` and ``epoch_small``
        (scenario with an older epoch of the same number still open), failing before.
