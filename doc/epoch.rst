@@ -69,8 +69,10 @@ Times of the epoch samples
 band, with its damage flag, or the skew of the open epoch that has the strobe's number and belongs to the schedule
 that sent the strobe. Numbers restart at zero with each commit, so the schedule is told by the strobe's cycle. Entry
 strobes up to the commit's cycle, and skew strobes up to the cycle after it, belong to the epochs opened up to the
-commit's cycle. Later strobes belong to the epochs opened after it. An epoch whose sample left the front end before
-the epoch opened, or whose strobe did not come by the next commit, is written with that time unmeasured.
+commit's cycle. Later strobes belong to the epochs opened after it. A strobe reaches only an epoch that is open in
+the strobe's cycle, so the epoch that opens in a commit's cycle can take only the skew of the cycle after. An epoch
+whose sample left the front end before the epoch opened, or whose strobe did not come by the next commit, is written
+with that time unmeasured.
 
 Band reset
 ~~~~~~~~~~
