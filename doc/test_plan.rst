@@ -519,6 +519,15 @@ Unit tests
      - The ``epoch_unit`` bench at ``NEN_CFG_SMALL`` (``-GSmall=1``) against the C epoch model given four channels:
        sets of one epoch record and four latch records, band 1 from channel 2, and a ring one record short of the
        room of 53 (A22).
+   * - ``epoch_unit``, ``epoch_small`` (strobes across a commit)
+     - Entry-time and skew strobes reach only an open epoch of the schedule that sent them. In ten rounds an epoch
+       handed to every lane still waits for its entries while the next schedule's epoch 0 is presented and measured.
+       The rounds cover the older epoch's entry strobe in the commit's cycle and its skew strobe in the cycle after,
+       a band never measured before the commit, two commits in consecutive cycles, the older schedule's next epoch
+       held and cut by the commit, and that epoch opening in the commit's cycle, where it must take its skew strobe
+       of the cycle after but no entry time. In the last two the new epoch 0 is dropped at opening. The C epoch
+       model and the testbench each match every strobe to an epoch by schedule, number and opening cycle, the
+       records must agree with both, and each epoch's times must be the strobes sent for it or unmeasured.
    * - ``time_entry``
      - Entry time of each band's epoch sample and the band skew, cycle by cycle against a reference.
    * - ``lock_unit``

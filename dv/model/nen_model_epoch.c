@@ -24,6 +24,41 @@ void nen_epoch_set_entry(nen_epoch_set_t *set, unsigned channel, const nen_epoch
   set->have[channel] = 1;
 }
 
+void nen_epoch_clock_step(nen_epoch_clock_t *clock, int commit) {
+  clock->cycle++;
+  clock->last = clock->now;
+  if (commit) clock->now++;
+}
+
+/* An epoch that opens in a commit's cycle belongs to the schedule before the commit. */
+void nen_epoch_set_open(nen_epoch_set_t *set, const nen_epoch_clock_t *clock) {
+  set->schedule = clock->now;
+  set->opened = clock->cycle;
+}
+
+/* An entry strobe reports a sample presented in the cycle before it, and the time base reports no sample that is
+   presented together with a commit, so the strobe belongs to the commits before its own cycle. A skew strobe
+   follows the second entry of its epoch by a cycle and belongs to the commits before the previous cycle. Either
+   reaches only an epoch that opened before the strobe's cycle, so an epoch that opens in a commit's cycle takes
+   no entry time and at most the skew of the cycle after. */
+int nen_epoch_entry_strobe(nen_epoch_set_t *set, const nen_epoch_clock_t *clock, unsigned band, uint32_t number,
+                           nen_epoch_time_t at, unsigned damaged) {
+  if (band > 1 || set->schedule != clock->now || set->number != number) return 0;
+  if (clock->cycle < set->opened + 1) return 0;
+  set->measured[band] = 1;
+  set->damaged[band] = damaged ? 1 : 0;
+  set->at[band] = at;
+  return 1;
+}
+
+int nen_epoch_skew_strobe(nen_epoch_set_t *set, const nen_epoch_clock_t *clock, uint32_t number, int64_t skew) {
+  if (set->schedule != clock->last || set->number != number) return 0;
+  if (clock->cycle < set->opened + 1) return 0;
+  set->skew_known = 1;
+  set->skew = skew;
+  return 1;
+}
+
 /* An entry that arrived before the band loss or the cut stays. Every missing one takes the reason, band loss
    first, since a lost band is reported in every epoch it touches. */
 void nen_epoch_final_entry(const nen_epoch_set_t *set, unsigned channel, nen_epoch_entry_t *out) {

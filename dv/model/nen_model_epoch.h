@@ -44,6 +44,8 @@ typedef struct {
 typedef struct {
   unsigned channels; /* channels of the configuration, band 1 holds the upper half */
   uint32_t number;
+  uint32_t schedule; /* epoch commits before the cycle in which the epoch opened */
+  uint64_t opened;   /* that cycle */
   uint64_t index[2];
   unsigned lost[2];     /* band reported absent */
   unsigned cut;
@@ -61,6 +63,23 @@ void nen_epoch_set_init(nen_epoch_set_t *set, uint32_t number, uint64_t band0_in
 void nen_epoch_set_channels(nen_epoch_set_t *set, unsigned channels);
 int nen_epoch_band(const nen_epoch_set_t *set, unsigned channel);
 void nen_epoch_set_entry(nen_epoch_set_t *set, unsigned channel, const nen_epoch_entry_t *entry);
+
+/* Cycles, and schedules counted in epoch commits. nen_epoch_clock_step ends a cycle, with or without a commit. */
+typedef struct {
+  uint64_t cycle;
+  uint32_t now;  /* commits before the current cycle */
+  uint32_t last; /* commits before the previous cycle */
+} nen_epoch_clock_t;
+
+void nen_epoch_clock_step(nen_epoch_clock_t *clock, int commit);
+
+/* the epoch opens in the current cycle */
+void nen_epoch_set_open(nen_epoch_set_t *set, const nen_epoch_clock_t *clock);
+
+/* strobes of the current cycle, taken only by an epoch of their own schedule and number, 1 when taken */
+int nen_epoch_entry_strobe(nen_epoch_set_t *set, const nen_epoch_clock_t *clock, unsigned band, uint32_t number,
+                           nen_epoch_time_t at, unsigned damaged);
+int nen_epoch_skew_strobe(nen_epoch_set_t *set, const nen_epoch_clock_t *clock, uint32_t number, int64_t skew);
 
 /* the entry that the record set carries for a channel, after band loss and cut */
 void nen_epoch_final_entry(const nen_epoch_set_t *set, unsigned channel, nen_epoch_entry_t *out);

@@ -63,6 +63,32 @@ void nen_model_epoch_skew(void *h, int known, long long skew) {
   set->skew = (int64_t)skew;
 }
 
+void *nen_model_epoch_clock_new(void) {
+  nen_epoch_clock_t *clock = (nen_epoch_clock_t *)calloc(1, sizeof(*clock));
+  return clock;
+}
+
+void nen_model_epoch_clock_free(void *clock) { free(clock); }
+
+void nen_model_epoch_clock_step(void *clock, int commit) { nen_epoch_clock_step((nen_epoch_clock_t *)clock, commit); }
+
+void nen_model_epoch_open(void *h, void *clock) {
+  nen_epoch_set_open((nen_epoch_set_t *)h, (const nen_epoch_clock_t *)clock);
+}
+
+int nen_model_epoch_entry_strobe(void *h, void *clock, int band, int number, int damaged, long long whole, int frac) {
+  nen_epoch_time_t at;
+  at.whole = (uint64_t)whole;
+  at.frac = (uint32_t)frac;
+  return nen_epoch_entry_strobe((nen_epoch_set_t *)h, (const nen_epoch_clock_t *)clock, (unsigned)band,
+                                (uint32_t)number, at, (unsigned)damaged & 1u);
+}
+
+int nen_model_epoch_skew_strobe(void *h, void *clock, int number, long long skew) {
+  return nen_epoch_skew_strobe((nen_epoch_set_t *)h, (const nen_epoch_clock_t *)clock, (uint32_t)number,
+                               (int64_t)skew);
+}
+
 /* the entry kind the record set carries for a channel */
 int nen_model_epoch_final_kind(void *h, int channel) {
   nen_epoch_entry_t e;

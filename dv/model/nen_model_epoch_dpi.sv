@@ -13,6 +13,15 @@ package nen_model_epoch_dpi;
   import "DPI-C" function void nen_model_epoch_time(input chandle h, input int band, input int measured,
                                                     input int damaged, input longint whole, input int frac);
   import "DPI-C" function void nen_model_epoch_skew(input chandle h, input int known, input longint skew);
+  import "DPI-C" function chandle nen_model_epoch_clock_new();
+  import "DPI-C" function void nen_model_epoch_clock_free(input chandle clock);
+  import "DPI-C" function void nen_model_epoch_clock_step(input chandle clock, input int commit);
+  import "DPI-C" function void nen_model_epoch_open(input chandle h, input chandle clock);
+  import "DPI-C" function int nen_model_epoch_entry_strobe(input chandle h, input chandle clock, input int band,
+                                                           input int number, input int damaged,
+                                                           input longint whole, input int frac);
+  import "DPI-C" function int nen_model_epoch_skew_strobe(input chandle h, input chandle clock, input int number,
+                                                          input longint skew);
   import "DPI-C" function int nen_model_epoch_final_kind(input chandle h, input int channel);
   import "DPI-C" function longint nen_model_epoch_word(input chandle h, input int record, input int word);
 

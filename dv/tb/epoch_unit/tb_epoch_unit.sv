@@ -71,6 +71,9 @@ module tb_epoch_unit #(
   // EPOCHS KNOWN TO THE TESTBENCH
   class epoch_c;
     int unsigned number;
+    int unsigned schedule;  // epoch commits before its opening
+    longint opened = -1;  // cycle of the opening
+    chandle model;  // C model of its set, from the opening on
     longint unsigned index[2];
     bit allocated;
     bit ring_drop;  // dropped when complete, the ring being full
@@ -100,6 +103,9 @@ module tb_epoch_unit #(
   int unsigned model_sets = 0;
   int unsigned sets_total = 0;  // not cleared by the reset
   int unsigned hold_checks = 0;
+  int unsigned commits = 0;  // epoch commits before this cycle
+  int unsigned commits_last = 0;  // and before the previous cycle
+  chandle model_clock;
 
   // LANE MODELS
   typedef struct {
@@ -258,12 +264,10 @@ module tb_epoch_unit #(
     epoch.band1_index = e.index[1];
   endfunction
 
-  task automatic present(epoch_c e, int hold = 2, int taking = Lanes);
-    @(negedge clk);
-    show(e);
+  function automatic void queue_entries(epoch_c e, int taking, longint start);
     for (int l = 0; l < taking; l++) begin
       int order[PerLane];
-      longint at = cycle + (Small ? 32 : 3) + longint'(pick(6));
+      longint at = start + longint'(pick(6));
       foreach (order[k]) order[k] = k;
       for (int k = PerLane - 1; k > 0; k--) begin
         int j = int'(pick(k + 1));
@@ -277,6 +281,12 @@ module tb_epoch_unit #(
         at += longint'(pick(gap_max));
       end
     end
+  endfunction
+
+  task automatic present(epoch_c e, int hold = 2, int taking = Lanes);
+    @(negedge clk);
+    show(e);
+    queue_entries(e, taking, cycle + (Small ? 32 : 3));
     for (int b = 0; b < 2; b++) begin
       if (strobes_on && pick(6) != 0) begin
         epoch_entry_t v = '0;
@@ -343,22 +353,32 @@ module tb_epoch_unit #(
   logic sched_seen = 1'b0;
   epoch_c presented;  // the presented epoch while it holds a buffer
 
-  function automatic epoch_c find_open(int unsigned number);
-    foreach (busy[k]) if (busy[k].number == number && !busy[k].ring_drop) return busy[k];
+  // An entry goes to the open epoch of its number and band index, a strobe to the epoch of its number and schedule
+  // that opened before the strobe's cycle.
+  function automatic epoch_c find_open(int unsigned number, int band, longint unsigned index);
+    foreach (busy[k])
+    if (busy[k].number == number && busy[k].index[band] == index && !busy[k].ring_drop) return busy[k];
     return null;
+  endfunction
+
+  function automatic epoch_c find_strobed(int unsigned number, int unsigned schedule);
+    foreach (busy[k])
+    if (busy[k].number == number && busy[k].schedule == schedule && busy[k].opened < cycle &&
+        !busy[k].ring_drop)
+      return busy[k];
+    return null;
+  endfunction
+
+  function automatic void forget(epoch_c e);
+    if (e.model != null) nen_model_epoch_free(e.model);
+    e.model = null;
   endfunction
 
   // The same set from the C model of the record formats.
   function automatic void compare_model(epoch_c e);
-    chandle h = nen_model_epoch_new(int'(e.number), longint'(e.index[0]), longint'(e.index[1]));
-    nen_model_epoch_channels(h, Channels);
+    chandle h = e.model;
     nen_model_epoch_absence(h, int'(e.lost_at[0] >= 0), int'(e.lost_at[1] >= 0),
                             int'(e.cut_at >= 0));
-    for (int b = 0; b < 2; b++) begin
-      nen_model_epoch_time(h, b, int'(e.measured[b]), int'(e.damaged[b]), longint'(e.at[b][95:32]),
-                           int'(e.at[b][31:0]));
-    end
-    nen_model_epoch_skew(h, int'(e.skew_known), longint'(e.skew));
     for (int c = 0; c < Channels; c++) begin
       epoch_latch_t l = e.entry[c];
       if (!e.got[c]) continue;
@@ -384,7 +404,7 @@ module tb_epoch_unit #(
             want
             ));
     end
-    nen_model_epoch_free(h);
+    forget(e);
     model_sets++;
   endfunction
 
@@ -444,6 +464,11 @@ module tb_epoch_unit #(
         check(e != null, "unknown epoch presented");
         if (busy.size() < 2) begin
           e.allocated = 1'b1;
+          e.schedule = commits;
+          e.opened = cycle;
+          e.model = nen_model_epoch_new(int'(e.number), longint'(e.index[0]), longint'(e.index[1]));
+          nen_model_epoch_channels(e.model, Channels);
+          nen_model_epoch_open(e.model, model_clock);
           for (int b = 0; b < 2; b++) begin
             if (band_absent[b] || time_lost[b]) e.lost_at[b] = cycle;
           end
@@ -493,7 +518,7 @@ module tb_epoch_unit #(
           keep = e.allocated && !e.got[c] && !(e.lost_at[band] >= 0 && e.lost_at[band] <= cycle) &&
               !(e.cut_at >= 0 && e.cut_at <= cycle);
           check(p.latch == latch[l], "lane model out of step");
-          if (keep && find_open(e.number) == e) begin
+          if (keep && find_open(e.number, band, e.index[band]) == e) begin
             e.got[c]   = 1'b1;
             e.entry[c] = p.latch;
             lock_probes.push_back('{e: e, channel: c});
@@ -506,22 +531,33 @@ module tb_epoch_unit #(
         end
       end
 
-      // entry times and skew
+      // entry times and skew, each with the schedule of the cycle its sample was presented in
       for (int b = 0; b < 2; b++) begin
         if (entry[b].valid) begin
-          automatic epoch_c e = find_open(entry[b].number);
+          automatic epoch_c e = find_strobed(entry[b].number, commits);
           if (e != null) begin
             e.measured[b] = 1'b1;
             e.damaged[b] = entry[b].damaged;
             e.at[b] = entry[b].at;
           end
+          foreach (busy[k]) begin
+            if (busy[k].ring_drop) continue;
+            void'(nen_model_epoch_entry_strobe(busy[k].model, model_clock, b, int'(entry[b].number),
+                                               int'(entry[b].damaged), longint'(entry[b].at[95:32]),
+                                               int'(entry[b].at[31:0])));
+          end
         end
       end
       if (skew.valid) begin
-        automatic epoch_c e = find_open(skew.number);
+        automatic epoch_c e = find_strobed(skew.number, commits_last);
         if (e != null) begin
           e.skew_known = 1'b1;
           e.skew = skew.skew;
+        end
+        foreach (busy[k]) begin
+          if (busy[k].ring_drop) continue;
+          void'(nen_model_epoch_skew_strobe(busy[k].model, model_clock, int'(skew.number),
+                                            longint'(skew.skew)));
         end
       end
 
@@ -535,6 +571,9 @@ module tb_epoch_unit #(
       end
       if (status.drop) drop_strobes++;
     end
+    commits_last = commits;
+    if (epoch_commit) commits++;
+    nen_model_epoch_clock_step(model_clock, int'(epoch_commit));
     cycle <= cycle + 1;
   end
 
@@ -660,6 +699,7 @@ module tb_epoch_unit #(
     while (queued_entries() > 0) @(posedge clk);
     wait_cycles(40);
     foreach (busy[k]) if (busy[k] == e) busy.delete(k);
+    forget(e);
     check_status("ring full");
     set_ring(RoomRecords);
     wait_cycles(8);
@@ -955,6 +995,7 @@ module tb_epoch_unit #(
     entry_queue[0].delete();
     entry_queue[1].delete();
     skew_queue.delete();
+    foreach (busy[k]) forget(busy[k]);
     busy.delete();
     set_records.delete();
     lock_probes.delete();
@@ -991,24 +1032,214 @@ module tb_epoch_unit #(
     check_status("after reset");
   endtask
 
+  // An epoch of one schedule is handed to every lane and still waits for their entries when the next schedule is
+  // committed and presents its epoch 0, whose entry and skew strobes come before those entries. The older epoch
+  // keeps its own times, and those that never came stay unmeasured. Its entry strobe in the commit's cycle and its
+  // skew strobe in the cycle after still count. Rounds cycle through five cases:
+  //   0  band 0 measured before the commit, band 1 in the commit's cycle, the skew in the cycle after
+  //   1  band 0 in the commit's cycle, band 1 and the skew never
+  //   2  two commits in consecutive cycles, band 0 in the first one's cycle and the skew in the second one's
+  //   3  the older schedule's epoch 1 presented and held, cut by the commit, so the new epoch 0 is dropped
+  //   4  the older schedule's epoch 1 opens in the commit's cycle, after its band-0 entry and with its band-1
+  //      entry in that cycle, so both stay unmeasured, and takes its skew in the next; the new epoch 0 is dropped
+  // The time base sends no entry strobe in the cycle after a commit and no skew strobe in the second cycle after.
+  localparam int unsigned StrobeRounds = 10;
+  localparam longint OlderEntriesAfter = 120;  // cycles from the older epoch's opening to its first entry
+  localparam longint HandOverWithin = 2000;  // two sets of 73 records at a ready rate of 70%, with margin
+
+  function automatic epoch_entry_t send_entry(int band, epoch_c e, longint at_cycle);
+    epoch_entry_t v = '0;
+    v.valid = 1'b1;
+    v.number = e.number;
+    v.at = {next_random(), next_random(), next_random()};
+    v.damaged = pick(5) == 0;
+    entry_queue[band].push_back('{at_cycle: at_cycle, value: v});
+    return v;
+  endfunction
+
+  function automatic epoch_skew_t send_skew(epoch_c e, longint at_cycle);
+    epoch_skew_t v = '0;
+    v.valid = 1'b1;
+    v.number = e.number;
+    v.skew = {next_random(), next_random()};
+    skew_queue.push_back('{at_cycle: at_cycle, value: v});
+    return v;
+  endfunction
+
+  function automatic void check_times(epoch_c e, string what, epoch_entry_t sent[2], epoch_skew_t sent_skew);
+    for (int b = 0; b < 2; b++) begin
+      check(e.measured[b] == sent[b].valid, $sformatf(
+            "%s: band-%0d entry time measured %0d, sent %0d", what, b, e.measured[b], sent[b].valid));
+      if (sent[b].valid)
+        check(e.at[b] == sent[b].at && e.damaged[b] == sent[b].damaged, $sformatf(
+              "%s: band-%0d entry time %h, sent %h", what, b, e.at[b], sent[b].at));
+    end
+    check(e.skew_known == sent_skew.valid && (!sent_skew.valid || e.skew == sent_skew.skew), $sformatf(
+          "%s: skew %0d %h, sent %0d %h", what, e.skew_known, e.skew, sent_skew.valid, sent_skew.skew));
+  endfunction
+
+  task automatic pulse_commit();
+    @(negedge clk);
+    epoch_commit = 1'b1;
+    @(negedge clk);
+    epoch_commit = 1'b0;
+  endtask
+
+  task automatic scenario_strobe_after_commit();
+    for (int round = 0; round < StrobeRounds; round++) begin
+      int unsigned variant = round % 5;
+      int unsigned drops_before = expected_drops;
+      int unsigned sets_before = sets_seen;
+      epoch_c older;
+      epoch_c held = null;
+      epoch_c newer;
+      epoch_c following;
+      epoch_entry_t older_sent[2] = '{default: '0};
+      epoch_entry_t newer_sent[2] = '{default: '0};
+      epoch_skew_t older_skew = '0;
+      epoch_skew_t newer_skew = '0;
+      epoch_skew_t held_skew = '0;
+      longint opened;
+      longint commit_at;
+      longint last_commit;
+      longint newer_open;
+      longint newer_band_at[2];
+      longint handed;
+      string where = $sformatf("strobes across a commit, round %0d", round);
+
+      // the older schedule
+      next_index += 64'd96_000_000;
+      pulse_commit();
+      wait_cycles(1 + int'(pick(3)));
+      older = new_epoch(0, next_index, int'(pick(61)) - 30);
+      if (variant >= 3) held = new_epoch(1, older.index[0] + 64'd16_777_216, int'(older.index[1] - older.index[0]));
+      newer = new_epoch(0, older.index[0] + 60 + longint'(pick(191)), int'(pick(61)) - 30);
+      @(negedge clk);
+      show(older);
+      opened = cycle;
+      queue_entries(older, Lanes, opened + OlderEntriesAfter);
+      commit_at = opened + 24 + longint'(pick(8));
+      last_commit = commit_at + ((variant == 2) ? 1 : 0);
+      newer_open = last_commit + 2 + longint'(pick(3));
+
+      // strobes of the older epoch
+      case (variant)
+        0: begin
+          older_sent[0] = send_entry(0, older, opened + 4 + longint'(pick(8)));
+          older_sent[1] = send_entry(1, older, commit_at);
+          older_skew = send_skew(older, commit_at + 1);
+        end
+        1: begin
+          older_sent[0] = send_entry(0, older, commit_at);
+        end
+        2: begin
+          older_sent[1] = send_entry(1, older, commit_at - 2);
+          older_sent[0] = send_entry(0, older, commit_at);
+          older_skew = send_skew(older, commit_at + 1);
+        end
+        default: begin
+          longint band0_at = opened + 4 + longint'(pick(8));
+          longint band1_at = opened + 4 + longint'(pick(8));
+          older_sent[0] = send_entry(0, older, band0_at);
+          older_sent[1] = send_entry(1, older, band1_at);
+          older_skew = send_skew(older, ((band0_at > band1_at) ? band0_at : band1_at) + 1);
+          if (variant == 4) begin
+            void'(send_entry(0, held, commit_at - 3));
+            void'(send_entry(1, held, commit_at));
+            held_skew = send_skew(held, commit_at + 1);
+          end
+        end
+      endcase
+
+      // strobes of the new epoch 0, from samples presented after its opening
+      for (int b = 0; b < 2; b++) newer_band_at[b] = newer_open + 2 + longint'(pick(6));
+      for (int b = 0; b < 2; b++) newer_sent[b] = send_entry(b, newer, newer_band_at[b]);
+      newer_skew = send_skew(newer, ((newer_band_at[0] > newer_band_at[1]) ? newer_band_at[0] :
+                                     newer_band_at[1]) + 1);
+
+      // schedule and commits, one cycle per step
+      while (cycle < newer_open) begin
+        @(negedge clk);
+        epoch_commit = (cycle == commit_at) || (cycle == last_commit);
+        if (cycle == opened + 2 || cycle == last_commit + 1) epoch.valid = 1'b0;
+        if (held != null && cycle == ((variant == 3) ? opened + 3 : commit_at)) show(held);
+        if (cycle == newer_open) show(newer);
+      end
+
+      // the lanes take the new epoch once the offer hold clears
+      while (offer_hold && cycle < newer_open + HandOverWithin) @(negedge clk);
+      check(!offer_hold, $sformatf("%s: new epoch held from the lanes for %0d cycles", where,
+                                   HandOverWithin));
+      handed = cycle;
+      queue_entries(newer, Lanes, handed + (Small ? 32 : 3));
+      repeat (2) @(negedge clk);
+      epoch.valid = 1'b0;
+
+      // the next epoch of the new schedule
+      following = new_epoch(1, newer.index[0] + 48000, int'(newer.index[1] - newer.index[0]));
+      drain();
+      present(following);
+      drain();
+      check_status(where);
+
+      // cases of the round
+      check(older.allocated && older.cut_at < 0, $sformatf("%s: older epoch cut or dropped", where));
+      check_times(older, $sformatf("%s, older epoch", where), older_sent, older_skew);
+      if (held != null) begin
+        check(held.cut_at == commit_at, $sformatf("%s: held epoch not cut by the commit", where));
+        check_times(held, $sformatf("%s, held epoch", where), '{default: '0}, held_skew);
+        check(!newer.allocated && expected_drops == drops_before + 1, $sformatf(
+              "%s: new epoch 0 not dropped at its opening", where));
+      end else begin
+        check(newer.allocated && newer.cut_at < 0 && expected_drops == drops_before, $sformatf(
+              "%s: new epoch 0 cut or dropped", where));
+        check_times(newer, $sformatf("%s, new epoch 0", where), newer_sent, newer_skew);
+      end
+      check(sets_seen == sets_before + 3, $sformatf("%s: %0d sets", where, sets_seen - sets_before));
+    end
+  endtask
+
+  int unsigned checks_before = 0;
+
+  function automatic void scenario_checks(string name);
+    $display("%s: %0d checks", name, checks - checks_before);
+    checks_before = checks;
+  endfunction
+
   initial begin
+    model_clock = nen_model_epoch_clock_new();
     set_ring(1000);
     enable_all();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     scenario_full_set();
+    scenario_checks("full set");
     scenario_partial();
+    scenario_checks("partial");
     scenario_both_busy();
+    scenario_checks("both busy");
     scenario_ring_full();
+    scenario_checks("ring full");
     scenario_band_reset();
+    scenario_checks("band reset");
     scenario_cut();
+    scenario_checks("cut");
     scenario_cut_at_open();
+    scenario_checks("cut at opening");
     scenario_cut_spares_older();
+    scenario_checks("cut spares older");
     scenario_same_first_twice();
+    scenario_checks("same first index twice");
     scenario_run_ahead(1'b0);
+    scenario_checks("run ahead");
     scenario_run_ahead(1'b1);
+    scenario_checks("run ahead with hold");
     scenario_reset();
+    scenario_checks("reset");
     scenario_full_set();
+    scenario_checks("full set after reset");
+    scenario_strobe_after_commit();
+    scenario_checks("strobes across a commit");
     $display(
         "sets %0d, entries kept %0d, discarded %0d, band-lost %0d, cut %0d, invalid %0d, checks %0d",
         sets_seen, entries_kept, entries_discarded, lost_entries, cut_entries, invalid_entries,
