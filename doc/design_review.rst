@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by readers who had no part in it and received only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added
-cases P1 to P5, and changes to the architecture during the design added A1 to A37. Each row gives the failing case, its
+cases P1 to P5, and changes to the architecture during the design added A1 to A40. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -565,3 +565,34 @@ severity, the fix, and the test or run that covers it. A row whose test does not
        ``CutOnlyPresented``.
      - ``top_epoch_commit`` at ``NEN_CFG_SMALL``, where it was found, and ``epoch_unit`` and ``epoch_small``
        (scenario with an older epoch of the same number still open), failing before.
+   * - A38
+     - medium
+     - A schedule committed while an older schedule's epoch 0 still waited for its lane entries, with the new first
+       sample in the same block. The gatherer matched entry-time and skew strobes to every open buffer of their
+       number, and numbers restart at each commit, so the old epoch's set left with the new epoch's entry times
+       and skew, flagged measured.
+     - Each buffer records whether its epoch belongs to a schedule before the latest commit. Entry strobes reach
+       only buffers of the current schedule, and skew strobes, which follow their entries by a cycle, use the same
+       flag a cycle later. Assertions ``NoEntryAfterCommit`` and ``NoSkewAfterCommit`` check the time base's side.
+     - ``epoch_unit`` and ``epoch_small`` (ten rounds of strobes across a commit) and ``top_epoch_strobe`` at both
+       configurations, failing before. Mutants m041 and m042.
+   * - A39
+     - high
+     - A first epoch index 2^32 or more samples ahead of the front end, committed with no gatherer buffer busy.
+       ``nen_time`` forms a new index in two 32-bit steps while the schedule is not valid, and ``nen_top``
+       registered the due flag in every cycle, so in the first valid cycle the flag came from the new low word
+       and the old high word. Every lane took the far epoch, its buffer never completed, and the offer hold then
+       kept every later epoch from the lanes.
+     - The due flag is registered only in cycles in which the schedule is valid, so an epoch is first offered a
+       cycle after it becomes valid. Assertion ``EpochOfferFromWholeIndex``.
+     - ``top_epoch_far`` at both configurations (also an advance whose low word carries into the high word),
+       failing before.
+   * - A40
+     - medium
+     - The same first index and offset committed again in the cycle after every lane took epoch 0, while that
+       epoch still took entries. Both buffers held an epoch 0 with the same indices, every lane entry matched both
+       (assertion ``OneMatch``), two identical sets left, and the lanes' own entries for the new epoch were
+       dropped.
+     - While a buffer of an earlier schedule is busy, entries go only to such buffers. No lane is offered an epoch
+       of the new schedule before that buffer is free, so no entry of the new schedule is refused.
+     - ``epoch_unit`` and ``epoch_small`` (same first index committed twice), failing before. Mutant m043.

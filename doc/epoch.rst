@@ -303,7 +303,14 @@ checks that no other epoch holds a buffer. Its cases:
 * a measurement ring with 120 free records (dropped) and with exactly 121 (written);
 * band 1, then band 0, reset with an epoch open at band-0 indices near 4.8 billion, the following epochs with the
   band absent, and the commit that brings it back;
-* a schedule commit 40 cycles into a presented epoch;
+* a schedule commit 40 cycles into a presented epoch, and 0, 1 and 2 cycles after an epoch opens, with band 1 absent
+  and with the other buffer busy;
+* a commit while a new schedule's epoch 0, dropped at opening, is presented and the previous schedule's epoch 0 still
+  takes entries;
+* ten rounds in which an older schedule's epoch 0 still waits for its entries while the next schedule's epoch 0 is
+  presented and its strobes arrive: the old epoch's last entry strobe in the commit's cycle and its skew in the cycle
+  after, a band whose strobe never comes, two commits in consecutive cycles, the new epoch 0 dropped at opening, and
+  an old epoch opening in the commit's cycle;
 * the same first index and offset committed again in the cycle after every lane took epoch 0, while that epoch
   still takes entries, so that both buffers hold an epoch 0 with the same indices;
 * a schedule that runs ahead of the samples, as before a band has started, with lane models that queue up to three
@@ -311,8 +318,8 @@ checks that no other epoch holds a buffer. Its cases:
   gatherer must drop some, as it did at the top level), then seven honouring it (none dropped, all seven written);
 * a reset in mid-traffic with an entry offered through it and an epoch presented in the first cycle after it.
 
-In its last run the test passed with 45 record sets compared against both references, 3,151 entries written and 594
-dropped, and 195 band-lost, 38 cut and 300 invalid entries. Without the hold the run-ahead case dropped three of its
+In its last run the test passed with 121 record sets compared against both references, 7,363 entries written and
+1,710 dropped, and 519 band-lost, 974 cut and 661 invalid entries (32,068 checks). Without the hold the run-ahead case dropped three of its
 seven epochs, and with it none. With ``offer_hold_o`` tied low the test fails at the first presented epoch that finds
 the other buffer busy. With the room limit raised by one record, the test fails at the ring with exactly 121 free
 records.
@@ -320,8 +327,8 @@ records.
 ``epoch_small`` runs the same testbench and C model at ``NEN_CFG_SMALL``, with two lane models of two channels and
 a ring of 52 free records (dropped) and of exactly 53 (written). Its sets complete within a few cycles of their
 first entry, so there the lane models send their entries after the entry and skew strobes, as the lanes do in the
-design, and each band reset falls while its epoch is still open. In its last run it passed with 65 record sets
-compared against the C model and 246 entries written.
+design, and each band reset falls while its epoch is still open. In its last run it passed with 141 record sets
+compared against the C model and 480 entries written (3,844 checks).
 
 ``top_epoch`` runs the gatherer in the whole design against the C epoch and lane models, with the schedule committed
 before the bands start. In its last run all ten record sets reached the measurement ring, none was dropped, and every

@@ -167,7 +167,10 @@ Faults
    "m034","acq","rtl/acq/nen_acq_replica.sv","213","assign out_value_o = !coded ? '0 : chips_q[chip_index_q[$clog2(","assign out_value_o = coded ? '0 : chips_q[chip_index_q[$clog2(","acq_search"
    "m035","lock","rtl/lock/nen_lock_core.sv","116","assign hit_write = write_valid_q && (write_channel_q == term.channel);","assign hit_write = write_valid_q || (write_channel_q == term.channel);","lock_unit"
    "m036","lock","rtl/lock/nen_lock_update.sv","162","state_o.bits = '0;","state_o.bits = '1;","lock_unit"
-   "m037","epoch","rtl/epoch/nen_epoch.sv","277","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
-   "m038","epoch","rtl/epoch/nen_epoch.sv","387","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
-   "m039","epoch","rtl/epoch/nen_epoch.sv","360","buf_q[free_index].cut <= epoch_commit_i;","buf_q[free_index].cut <= 1'b0;","epoch_unit"
-   "m040","epoch","rtl/epoch/nen_epoch.sv","132","assign cut_now[p] = epoch_commit_i && open_q[p] && current_mask[p];","assign cut_now[p] = epoch_commit_i && open_q[p] && epoch_i.valid;","epoch_unit"
+   "m037","epoch","rtl/epoch/nen_epoch.sv","296","if (!rst_ni) begin","if (rst_ni) begin","epoch_unit"
+   "m038","epoch","rtl/epoch/nen_epoch.sv","415","drop_q <= 1'b0;","drop_q <= 1'b1;","epoch_unit"
+   "m039","epoch","rtl/epoch/nen_epoch.sv","386","buf_q[free_index].cut <= epoch_commit_i;","buf_q[free_index].cut <= 1'b0;","epoch_unit"
+   "m040","epoch","rtl/epoch/nen_epoch.sv","141","assign cut_now[p] = epoch_commit_i && open_q[p] && current_mask[p];","assign cut_now[p] = epoch_commit_i && open_q[p] && epoch_i.valid;","epoch_unit"
+   "m041","epoch","rtl/epoch/nen_epoch.sv","151","assign entry_taker = busy_q & open_q & ~stale_q;","assign entry_taker = busy_q & open_q;","epoch_unit"
+   "m042","epoch","rtl/epoch/nen_epoch.sv","152","assign skew_taker  = busy_q & open_q & ~skew_stale_q;","assign skew_taker  = busy_q & open_q & ~stale_q;","epoch_unit"
+   "m043","epoch","rtl/epoch/nen_epoch.sv","124","assign older_busy = (busy_q & stale_q) != '0;","assign older_busy = 1'b0;","epoch_unit"
