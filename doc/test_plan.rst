@@ -528,6 +528,11 @@ Unit tests
        of the cycle after but no entry time. In the last two the new epoch 0 is dropped at opening. The C epoch
        model and the testbench each match every strobe to an epoch by schedule, number and opening cycle, the
        records must agree with both, and each epoch's times must be the strobes sent for it or unmeasured.
+   * - ``epoch_unit``, ``epoch_small`` (same first index twice)
+     - The same first index and offset committed again in the cycle after every lane took epoch 0, while that epoch
+       still waits for its entries, so that both buffers hold an epoch 0 with the same number and indices. Every
+       entry must go to the older epoch (``OneMatch`` holds), and the new epoch takes the lanes' own entries once it
+       is offered. Records against the C epoch model (A40).
    * - ``time_entry``
      - Entry time of each band's epoch sample and the band skew, cycle by cycle against a reference.
    * - ``lock_unit``

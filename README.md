@@ -309,8 +309,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `make top-50ms` ran on the submitted RTL. `make top-r1` and `make acq-trials` ran on the submitted RTL but for the epoch gatherer's mends of design review rows A36 and A37, and the full-design `make synth` on the same RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
 - `top_epoch_loss_lane` fails: after a band's time loss the lane sends a present latch from each pass that runs on, the running and the loaded one (two per lane, where the lane chapter's start hold bound counts one), and a `LatchStopped` entry for a context whose latch of the same epoch had already left it, against the lane's one entry per context and epoch. The epoch gatherer keeps the first entry of each channel and drops entries of the reset band from the loss on, so every epoch record is correct (`top_epoch_loss`, 42 sets bit-exact). With one more entry the lane's start wait after a time loss can be six cycles longer than the chapter's 211, a bound that is not asserted (43 cycles measured by `lane_unit`).
 - Synchronizer metastability is simulated only as one extra destination edge per changing bit (`NEN_SYNC_JITTER`, run by `fe_reset_jitter` and `common_fifo_async_jitter`, and outside `make test` on `fe_reset`, `fe_restart`, `fe_cdc` and `fe_overflow` for 60 seeds each at two sample clock phases, all passing). Metastability lasting past one edge, Gray-bus skew at the first stages (bounded only by the crossing constraints), a reset released close to an edge, and the synthesized netlist remain argued, not simulated.
-- Found by reading, neither tested nor mended: the epoch gatherer matches an entry time or skew strobe to an open epoch by its number alone. Numbers restart at each epoch commit, so when an older schedule's epoch is still open, taking the entries of lanes that already took it, while the sample of the new schedule's epoch of the same number leaves the front end, the older epoch's record takes the new epoch's entry time and skew. No test commits a schedule whose first sample lies just ahead while an epoch of the one before is still open (`top_epoch_commit` puts its period-0 samples behind the front end, where no strobe comes).
-- Found by reading, neither tested nor mended: `nen_top` registers each band's epoch due flag from the epoch index of the cycle before, and in the cycle before `nen_time` presents a newly committed schedule's first epoch its index holds the new low word with the old high word, which is formed one cycle later. In the first cycle of epoch 0 the flag therefore comes from that half-formed index. Where the new first index's upper 32 bits exceed the old ones (a first schedule committed more than 2^32 samples, about 89 s, after the band started, while the index still holds its reset value) and no gatherer buffer is busy, every lane of the band is offered epoch 0 at once, although the top-level chapter holds an epoch back until the front end has reached the block before its sample. After an advance the same half-formed index occurs at a carry into the high word, where the gatherer's offer hold, still set by the previous epoch's buffer, covers it.
+- The gatherer tells epochs of different schedules apart only by their buffers. When a schedule is committed again with the same first index and offset while its epoch 0 is still being handed to the lanes, that epoch is cut and the new epoch 0 has the same number and indices. Entries that lanes send later for the cut epoch, after its set has left, are taken by the new epoch 0, and the lanes' own entries for the new epoch are then dropped as second entries of their channels. The values are latches of the same sample, so the record is correct, but its entries come from the earlier hand-out. Telling the two apart needs a schedule tag carried through the lanes' epoch and latch types. Found by reading and on a scratch bench at the gatherer's ports, not in a committed test.
 - A band's time loss reaches the command queue and the lanes on one net, so the queue always sees it no later than the lanes. No assertion guards that order, and a register slice added on the queue's branch alone would reopen the window that the channel event's answer closes for commits. The queue's `!held` term in its dispatch choice only saves wasted dispatches (the abort drops a held one too), so no test tells it apart.
 - The `lane` bench's random scenario judges no command under the lane chapter's never-late rule, because loop updates, epochs and status backpressure fall into every window. The rule is checked by its own scenario (`commands_around_dispatch`, 224 commands), in which no command came out late more than 5 cycles ahead of its dispatch, so guards of 6 to 24 cycles cannot be told apart.
 - An integration longer than 2^31/80 samples (about 559 ms) wraps the 32-bit accumulators with no flag (the assertions `AccumulatorNoWrapI` and `AccumulatorNoWrapQ` stop a simulation), so software keeps integrations within that bound.
