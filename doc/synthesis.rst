@@ -162,29 +162,32 @@ path of the clock, in picoseconds.
    * - figure
      - value
    * - cells
-     - 1,462,301
+     - 1,462,068
    * - macros
      - 158 (19 ``fakeram7_256x256``, 78 ``fakeram_256x64``, 4 ``fakeram7_2048x39``, 25 ``fakeregfile_128x64``,
        22 ``fakeregfile_64x64``, 10 ``fakeregfile_32x46``)
    * - flops
-     - 228,397
+     - 228,401
    * - area
-     - 335,085 um2
+     - 335,109 um2
    * - ``clk_i`` setup, WC
-     - 21.6
+     - 20.8
    * - ``clk_i`` hold, BC
-     - 28.3
+     - 30.8
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` setup, WC
      - 16,631.2 each
    * - ``sample_clk_i_0`` and ``sample_clk_i_1`` hold, BC
      - 30.8 each
    * - run time with ``NUM_CORES=2`` on a shared machine
-     - 56 min (3,350 s in the flow, peak memory 5.6 GB)
+     - 69 min (4,140 s in the flow, peak memory 5.6 GB)
 
-The run took the RTL submitted with this release (commit 3795ac8) and the constraint file with the bounded clock
+The run took the RTL submitted with this release (commit 2e4b989) and the constraint file with the bounded clock
 crossings. Every crossing bound is met, the tightest the read pointer of each band's sample FIFO at +1,137.7 ps of its
-1,302 ps bound, and recovery and removal are not timed before placement. The worst setup path is the one described
-below, from a lane's context update register into the falling-edge write-data stage of its context RAM.
+1,302 ps bound, and recovery and removal are not timed before placement. The worst setup path is of the kind described
+below, from a lane's context update register (``u_chctx.update_q``) into the falling-edge address stage of its context
+RAM (``ram_addr_q``). The run before it, on the RTL before the mends of design review rows A36 to A40 in the epoch
+gatherer and the top's epoch offer (commit 8779cf7), had 1,462,301 cells, 228,397 flops and +21.6 ps setup with +28.3 ps hold, and met
+the same crossing bounds.
 
 An earlier run (1,455,847 cells, 226,334 flops, +60.7 ps in 78 minutes) took the RTL with the acquisition bin table in
 its RAM wrapper, before the lane's output FIFOs moved into their own sub-unit (``nen_lane_out``, the same logic under
@@ -963,15 +966,15 @@ laid out. No row has a port without a minimum and a maximum delay or a finding o
      - 0, 0
      - 24 min, 6.2 GB
    * - ``nen_epoch``
-     - 7440d3b
-     - 24,139 (2 macros), 31,723
-     - 26,485 um2, 37%
-     - 445.2 and 886.7
-     - 38.5 and 11.7
-     - 657.1 and 688.1
-     - 41.9 and 55.1
+     - 2e4b989
+     - 23,962 (2 macros), 32,481
+     - 26,444 um2, 37%
+     - 389.3 and 861.5
+     - 59.4 and 21.7
+     - 755.6 and 745.5
+     - 59.8 and 58.6
      - 0, 0
-     - 46 min, 13.8 GB
+     - 46 min, 15.9 GB
    * - ``nen_fe``
      - 3795ac8
      - 46,839, 50,645
@@ -1215,13 +1218,14 @@ configuration input into the pulse countdown register (``pulse_left_q``), and at
 ``status_o``, which takes both port budgets. Its worst hold path stays in the sample-count alignment, from
 ``low_d1_q`` into ``aligned_q``.
 
-``nen_epoch`` ran on the sources in which a commit cuts the buffer of the presented epoch, also one opened in the
-commit's cycle, at ``NUM_CORES=6``, with its lanes' latch ports on three die edges (``syn/io/nen_epoch.tcl``) and at
-35% utilization. Its tightest recovery paths are the ones the RAM wrappers make. ``rst_ni`` reaches the flags of an
-entry RAM's falling-edge stage (``ram_req_q`` of bank 1 at WC, ``ram_write_q`` of bank 0 at BC), which run on the
-inverted clock, within half a period. The worst setup path ends at the request flag of bank 1, from the record
-writer's bank register ``emit_bank_q``, also in half a period. Hold is tightest from the ``entry_i`` input into the
-buffer state at both corners, 11.7 ps at BC with the port's minimum delay.
+``nen_epoch`` ran on the sources in which strobes and entries reach only buffers of their own schedule, at
+``NUM_CORES=6``, with its lanes' latch ports on three die edges (``syn/io/nen_epoch.tcl``) and at 35% utilization.
+Its tightest recovery paths are the ones the RAM wrappers make. ``rst_ni`` reaches the request flag of an entry RAM's
+falling-edge stage (``ram_req_q`` of bank 1 at both corners), which runs on the inverted clock, within half a period.
+The worst setup path ends at the request flag of a bank, from the record writer's busy flag, also in half a period.
+Hold is tightest in the ring room stages, from ``ring_mask_q`` into ``ring_free_q``, and removal at a buffer state
+register. The same block on the sources before these rules (commit 7440d3b) routed with +445.2 and +886.7 ps setup,
++38.5 and +11.7 ps hold, +657.1 and +688.1 ps recovery and +41.9 and +55.1 ps removal.
 
 ``nen_fe`` ran with the restart fill, the synchronized resets of its sample FIFO, the FIFO's read side one register
 behind its synchronizers and the notch's weight and zero taken from one entry. Its detailed routing was held stopped

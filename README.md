@@ -75,7 +75,7 @@ The full table with every figure is under Measured results, each with the make t
 | every scalar update within 10 us of its dump, 72 channels dumping together | 1,206 cycles (3.1 us) over 20 ms; 710 cycles (1.8 us) over the 2 ms slice | `make top-r1`, `make test T=top_r1` |
 | no accumulator overflow over 20 ms of full-scale input | 76,807,680 on every tap, no wrap | `make test T=lane` |
 | PPS within one core cycle of its instant, error word exactly the residual | every edge cycle and residual equal to a cycle-by-cycle reference on the unit, and to the time-base model at the top with each commit cycle fitted within its register write | `make test T=time_pps`, `make test T=top_time` |
-| 384 MHz at the slow corner | `nen_top` synthesized whole with +21.6 ps setup at WC, on the RTL before the epoch gatherer's two mends of design review rows A36 and A37, and every clock crossing bound met; 28 blocks routed with no negative setup or hold slack at WC and BC, 26 of them under the current sign-off with recovery, removal and the clock crossing bounds met too (Layouts); `nen_dma` missed after three attempts; `nen_lock_core` not routed | `make synth`, `make pnr BLOCK=<unit>` |
+| 384 MHz at the slow corner | `nen_top` synthesized whole with +20.8 ps setup at WC on the submitted RTL, and every clock crossing bound met; 28 blocks routed with no negative setup or hold slack at WC and BC, 26 of them under the current sign-off with recovery, removal and the clock crossing bounds met too (Layouts); `nen_dma` missed after three attempts; `nen_lock_core` not routed | `make synth`, `make pnr BLOCK=<unit>` |
 
 ## Status
 
@@ -225,7 +225,7 @@ slices in `make test` and every unit test of the changed units ran on the curren
 | accumulators after 20 ms of full-scale input at +100 ppm, every tap at 80 per sample | 76,807,680 on 24 of 24 taps in both signs, no wrap | no overflow of the 32-bit accumulators | `make test T=lane` |
 | ring RAM occupancy, four readers at full rate, writer at +100 ppm | 0.276 | 5/16 | `make test T=smem_ring` |
 | worst scheduler wait, ready to accepted (resumed contexts) | 3,071 (743) cycles | | `make test T=sched_unit` |
-| full design `nen_top` after synthesis on the RTL of commit 8779cf7 (the submitted RTL but for the epoch gatherer's mends A36 and A37): cells, setup slack at WC, hold at BC, tightest clock crossing | 1,462,301 cells (158 macros, 228,397 flops), +21.6 ps, +28.3 ps, read pointer +1,137.7 ps of its 1,302 ps bound (56 min at `NUM_CORES=2`, peak 5.6 GB) | no negative slack at 2.604 ns | `make synth` |
+| full design `nen_top` after synthesis on the RTL of commit 2e4b989 (the submitted RTL): cells, setup slack at WC, hold at BC, tightest clock crossing | 1,462,068 cells (158 macros, 228,401 flops), +20.8 ps, +30.8 ps, read pointer +1,137.7 ps of its 1,302 ps bound (69 min at `NUM_CORES=2`, peak 5.6 GB) | no negative slack at 2.604 ns | `make synth` |
 | synthesis setup slack at WC before the RAM wrappers' falling-edge stage: smem, lane, loop, time, dma, regs | +1,393, +1,078, +855, +1,003, +647, +1,580 ps | no negative slack at 2.604 ns | `make synth` |
 | cells after synthesis: lane, loop, dma, and fe in the synthesis step of its layout | 103,838, 31,596, 31,954, 40,574 | | `make synth`, `make pnr BLOCK=nen_fe` |
 | `nen_acq` after synthesis: cells, macros, setup slack at WC | 367,940 cells (98 macros), +486.8 ps | no negative slack at 2.604 ns | `make synth SYNTH_BLOCKS=nen_acq` |
@@ -270,7 +270,7 @@ issues.
 | `nen_lock_regs` | `make pnr BLOCK=nen_lock_regs` | +869.3 / +1,460.5 | +60.1 / +36.6 | 0, 0 | First routed layout, sources f0232fb: 27,441 cells, 32,100 after the flow, die 11,139 um2 at 43%. Recovery +1,222.3 / +1,671.9, removal +60.8 / +52.8. An earlier attempt was stopped in detailed routing by the kernel's out-of-memory handler. |
 | `nen_lock_front` | `make pnr BLOCK=nen_lock_front` | +1,012.5 / +1,856.2 | +35.6 / +22.0 | 0, 0 | Routed again under the current sign-off, sources d4355cc: 12,661 cells, 13,533 after the flow, die 5,009 um2 at 42%. Recovery +2,051.1 / +2,068.5, removal +35.7 / +35.9. |
 | `nen_lock_post` | `make pnr BLOCK=nen_lock_post` | +801.3 / +1,212.4 | +41.5 / +26.3 | 0, 0 | 6,491 cells on the current sources. Also inside `nen_lock_core`. Routed again under the current sign-off: recovery +2,049.2 / +2,067.4, removal +40.9 / +42.0. |
-| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +445.2 / +886.7 | +38.5 / +11.7 | 0, 0 | Sources 7440d3b, the submitted RTL (a commit cuts the buffer of the presented epoch, also one opened in the commit's cycle): 24,139 cells and 2 macros, 31,723 after the flow, die 26,485 um2 at 37%, the lanes' latch ports on three die edges (`syn/io/nen_epoch.tcl`). Recovery +657.1 / +688.1, removal +41.9 / +55.1. On these pins it also routed clean on the sources with the cut at opening alone (dfb033d). The first attempt on those, with the pins placed beside their logic at 40%, overflowed in global routing along the edge where the latch pins gathered (synthesis chapter). |
+| `nen_epoch` | `make pnr BLOCK=nen_epoch` | +389.3 / +861.5 | +59.4 / +21.7 | 0, 0 | Sources 2e4b989, the submitted RTL (strobes and entries reach only buffers of their own schedule): 23,962 cells and 2 macros, 32,481 after the flow, die 26,444 um2 at 37%, the lanes' latch ports on three die edges (`syn/io/nen_epoch.tcl`). Recovery +755.6 / +745.5, removal +59.8 / +58.6, 46 min, 15.9 GB. On these pins it also routed clean on the sources before those rules (7440d3b) and with the cut at opening alone (dfb033d). The first attempt on those, with the pins placed beside their logic at 40%, overflowed in global routing along the edge where the latch pins gathered (synthesis chapter). |
 | `nen_time` | `make pnr BLOCK=nen_time` | +872.1 / +1,352.1 | +51.9 / +20.2 | 0, 0 | Current sources (event records oldest first). 14,230 cells, 18,347 after the flow, die 5,835 um2 at 45%. Recovery +1,385.6 / +1,744.9, removal +46.8 / +43.7. |
 | `nen_time_entry` | `make pnr BLOCK=nen_time_entry` | +816.1 / +1,472.4 | +70.8 / +37.4 | 0, 0 | 5,156 cells, 6,721 after the flow, die 2,226 um2 at 46%. Recovery +1,553.2 / +1,825.4, removal +45.1 / +46.5. |
 | `nen_dma` | `make pnr BLOCK=nen_dma` (miss) | +248.5 after clock tree synthesis | +31.5 after clock tree synthesis | not routed | All three attempts stopped in global routing. The third, on the current sources with each port group on a die edge of its own (`syn/io/nen_dma.tcl`), cut the overflow from 3,573 to 461, now at the right edge where the 1,530 `lane_cmd_o` pins pass three macros of the command store. Best figure after clock tree synthesis with placement parasitics, worst over both corners: setup +248.5, hold +31.5, recovery +512.2, removal +58.7 (35,528 cells, 45,286 after clock tree synthesis). |
@@ -288,7 +288,7 @@ issues.
 | `nen_acq_regs` | `make pnr BLOCK=nen_acq_regs` | +863.3 / +1,577.6 | +58.7 / +36.6 | 0, 0 | Routed again under the current sign-off, sources d4355cc: 12,555 cells, 15,465 after the flow, die 5,181 um2 at 44%. Recovery +1,359.5 / +1,739.5, removal +61.6 / +56.6. |
 | `nen_acq_spec` | `make pnr BLOCK=nen_acq_spec` | +217.7 / +506.7 | +35.1 / +32.0 | 0, 0 | Routed again under the current sign-off, sources d4355cc: 17,356 cells (4 macros), 20,458 after the flow, die 34,966 um2 at 41%. Recovery +613.4 / +694.7, removal +91.9 / +68.8. |
 | `nen_acq_peak` | `make pnr BLOCK=nen_acq_peak` | +738.7 / +753.8 | +55.7 / +30.4 | 0, 0 | 5,462 cells and 2 macros, 6,548 after the flow, die 3,709 um2 at 43%. Worst setup from `read_bin_i` into the bin table's falling-edge address stage, in half a period. Routed again under the current sign-off: recovery +738.8 / +752.8, removal +52.0 / +48.8. |
-| `nen_top` | not routed | | | | 1,462,301 cells, too large for one layout. `make synth` gives +21.6 ps setup at WC and every crossing bound met. |
+| `nen_top` | not routed | | | | 1,462,068 cells, too large for one layout. `make synth` gives +20.8 ps setup at WC and every crossing bound met. |
 
 ## Known issues
 
@@ -322,7 +322,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - The fakeregfile macro enables are taken as active high, because the PDK gives the macros no behavioural model and their Liberty files state no polarity, so our own simulation models assume it.
 - `second_valid` is set in every Done result, because no legal job leaves a bin without a lag outside the peak's neighbourhood. The case is checked only on 4- and 8-point tables in the decision model (`acq_model`).
 - The falling-edge stage of the RAM wrappers is simulated only by the benches that define `NEN_ASAP7_MACROS`: `common_ram_asap7` for every macro shape of both wrappers, `acq_fft`, and the `_macros` builds of eleven unit benches, among them `acq_small_macros` with the acquisition unit at `NEN_CFG_SMALL`. Every other bench, the top level and the acquisition unit at its default size included, runs the behavioral arrays, which have no stage.
-- The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter). Recovery, the worst of each block, is met in every routed block with RAM wrappers laid out under the current sign-off: `nen_epoch` (+657.1 / +688.1 ps), `nen_chctx` (+751.6 / +749.6 ps), `nen_acq_peak` (+738.8 / +752.8 ps), `nen_acq_ncoh` (+807.2 / +788.4 ps), `nen_smem` (+746.3 / +750.8 ps), `nen_code_ram` (+751.5 / +753.6 ps), `nen_acq_coh` (+606.4 / +686.3 ps), `nen_acq_wipe` (+696.6 / +706.9 ps) and `nen_acq_spec` (+613.4 / +694.7 ps), `nen_loop` (+652.3 / +705.9 ps). It is not known in the full design, where `rst_ni` reaches some 70,000 loads. `make gate-reset` shows the flags known after a reset from X on the reduced netlist.
+- The RAM wrappers' stage flags run on an inverted clock, so `rst_ni` must be released just after a rising edge (interface chapter). Recovery, the worst of each block, is met in every routed block with RAM wrappers laid out under the current sign-off: `nen_epoch` (+755.6 / +745.5 ps), `nen_chctx` (+751.6 / +749.6 ps), `nen_acq_peak` (+738.8 / +752.8 ps), `nen_acq_ncoh` (+807.2 / +788.4 ps), `nen_smem` (+746.3 / +750.8 ps), `nen_code_ram` (+751.5 / +753.6 ps), `nen_acq_coh` (+606.4 / +686.3 ps), `nen_acq_wipe` (+696.6 / +706.9 ps) and `nen_acq_spec` (+613.4 / +694.7 ps), `nen_loop` (+652.3 / +705.9 ps). It is not known in the full design, where `rst_ni` reaches some 70,000 loads. `make gate-reset` shows the flags known after a reset from X on the reduced netlist.
 - The gate-level netlist is rewritten for simulation by `syn/gate_netlist.py` from the cell functions of the ASAP7 Liberty files, because Yosys needed about 7 GB to read the reduced netlist. The rewrite was compared with Yosys's reading of the same Liberty files on `nen_code` (equivalence) and `nen_code_ram` (20,000 random cycles in Icarus) only.
 - The start wait behind epochs (design review A9) is run at the top level by `top_hold`, with an epoch cut while a lane held it open and the measurement ring out of room. `top_hold_axi` adds the case in which AXI backpressure holds the record path, the only way the gatherer's output waits (DMA chapter). Both pass on the current sources. Neither scenario was run against the earlier hold rule, so neither is shown to fail on it (`lane_unit` is).
 - The NumPy float acquisition search takes the points that the C model's capture produced, so the capture (mixing and resampler) is checked bit-exact against the C model only, not against an independent float path.
