@@ -325,7 +325,6 @@
       record_t head = ring_records[s*SetRecords];
       int unsigned errors_before = record_errors;
       int expected[Bands];
-      longint at_cycle[Bands];
       bit measured[Bands];
       bit skew_either;
       bit skew_known;
@@ -463,7 +462,7 @@
       for (int round = 0; round < Rounds; round++) begin
         longint block = newest(0) / 512 + longint'(pick(2, 3));
         longint a = block * 512 + longint'(pick(0, FirstSpread - 1));
-        int unsigned period = pick(0, 1) ? LongPeriod : 0;
+        int unsigned period = (pick(0, 1) == 1) ? LongPeriod : 0;
         longint offset_a = longint'(pick(0, 2 * OffsetMax)) - OffsetMax;
         longint passed = longint'(pick(PassedMin, PassedMax));
         longint b;
