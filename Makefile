@@ -321,7 +321,7 @@ gate-reset: $(GATE_PARTS)
 # plusargs file, writes its own log and passes on exit 0 with a line PASS. Outside CI, e.g.
 # make top-small TOP_SMALL="cmd_order event_order" TOP_SMALL_JOBS=2
 TOP_SMALL ?= smoke cmds epoch epoch_set iface_fe iface_time cmd_restart cmd_loss cmd_order event_order \
-  notch_snap fe_core_reset epoch_commit
+  notch_snap fe_core_reset epoch_commit epoch_far
 TOP_SMALL_DIR = $(BUILD)/top_small
 TOP_SMALL_JOBS ?= 1
 TOP_SMALL_TIMEOUT ?= 3600

@@ -45,7 +45,8 @@ module tb_top;
     ScenarioFeCoreReset,
     ScenarioEpochSet,
     ScenarioEpochLoss,
-    ScenarioEpochCommit
+    ScenarioEpochCommit,
+    ScenarioEpochFar
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -89,8 +90,9 @@ module tb_top;
       "epoch_set": scenario = ScenarioEpochSet;
       "epoch_loss": scenario = ScenarioEpochLoss;
       "epoch_commit": scenario = ScenarioEpochCommit;
+      "epoch_far": scenario = ScenarioEpochFar;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe, iface_time, cmd_restart, cmd_loss, cmd_order, event_order, notch_snap, fe_core_reset, epoch_set, epoch_loss or epoch_commit)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe, iface_time, cmd_restart, cmd_loss, cmd_order, event_order, notch_snap, fe_core_reset, epoch_set, epoch_loss, epoch_commit or epoch_far)",
              name);
     endcase
   end
@@ -157,5 +159,6 @@ module tb_top;
   `include "top_epoch_set.svh"
   `include "top_epoch_loss.svh"
   `include "top_epoch_commit.svh"
+  `include "top_epoch_far.svh"
 
 endmodule

@@ -26,6 +26,7 @@
 +incdir+dv/tb/top_epoch_set
 +incdir+dv/tb/top_epoch_loss
 +incdir+dv/tb/top_epoch_commit
++incdir+dv/tb/top_epoch_far
 -f rtl/nen_top.f
 -f dv/model/nen_model.f
 dv/model/nen_model_time.c
@@ -54,6 +55,7 @@ dv/tb/top_hold/nen_top_hold_record_probe.sv
 dv/tb/top_epoch_loss/nen_top_loss_lane_probe.sv
 dv/tb/top_epoch_loss/nen_top_loss_epoch_probe.sv
 dv/tb/top_epoch_commit/nen_top_commit_probe.sv
+dv/tb/top_epoch_far/nen_top_far_probe.sv
 dv/tb/top_env/tb_top.sv
 -f dv/cover/cover.f
 dv/cover/nen_top_coverage.vlt

@@ -1,0 +1,2 @@
+--top-module tb_top
+-f dv/tb/top_env/top.f
