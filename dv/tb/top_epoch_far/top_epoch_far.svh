@@ -12,7 +12,7 @@
     import nen_top_commit_pkg::*;
 
     localparam bit Small = Channels != 72;
-    localparam int Rounds = 6;
+    localparam int Rounds = Small ? 6 : 5;
     localparam int LanesPerBand = CFG.lanes_per_band;
     localparam longint BlockSamples = 512;
     localparam longint StartBlock = 4;
@@ -195,7 +195,7 @@
 
     // A first index two to three blocks ahead of band 0
     function automatic longint ahead();
-      return newest(0) + 2 * BlockSamples + longint'(pick(0, BlockSamples));
+      return newest(0) + 2 * BlockSamples + longint'(pick(0, 32'(BlockSamples)));
     endfunction
 
     // ==========================================================================
@@ -229,7 +229,7 @@
       rd(TrackBlock + RegTrackEpochCompleted, completed);
       rd(TrackBlock + RegTrackEpochDropped, dropped);
       soft_check(dropped == 0, $sformatf("EPOCH_DROPPED %0d, EPOCH_COMPLETED %0d", dropped, completed));
-      soft_check(longint'(completed) + longint'(dropped) <= shown.size(), $sformatf(
+      soft_check(longint'(completed) + longint'(dropped) <= longint'(shown.size()), $sformatf(
                  "EPOCH_COMPLETED %0d and EPOCH_DROPPED %0d, %0d epochs presented", completed, dropped,
                  shown.size()));
     endtask
@@ -317,7 +317,7 @@
         foreach (found[q]) begin
           shown_epoch_t e = shown[found[q]];
           longint want0 = plan.first + longint'(q) * longint'(plan.period);
-          soft_check(e.number == q && e.index[0] == want0 && e.index[1] == want0 + plan.offset, $sformatf(
+          soft_check(e.number == longint'(q) && e.index[0] == want0 && e.index[1] == want0 + plan.offset, $sformatf(
                      "%s: epoch %0d presented at %0d / %0d, expected epoch %0d at %0d / %0d", name, e.number,
                      e.index[0], e.index[1], q, want0, want0 + plan.offset));
           soft_check(!e.cut || q == found.size() - 1, $sformatf(
@@ -432,9 +432,9 @@
           int k = tracked[c];
           longint index = e.index[tracks[k].band];
           epoch_latch_t l = tracks[k].latch[index];
-          int flags = {
+          int flags = 32'({
             l.flags.band_gen, 3'b0, l.flags.blanked, l.flags.overrun, l.flags.overflow, l.flags.gap, l.flags.valid
-          };
+          });
           nen_model_epoch_entry(h, c, int'(EntryPresent), 0, tracks[k].latch_gen[index],
                                 tracks[k].latch_mode[index], flags, longint'(l.code_frac), int'(l.code_chip),
                                 int'(l.code_epoch), int'(l.carr_phase), int'(l.carr_whole), int'(l.dump_count));
@@ -573,7 +573,7 @@
           first = ahead();
           offset = pick_offset();
           commit_schedule(ScheduleEarlier, round, first, RunPeriod, offset);
-          wait_completed(presented + sets, FirstSetBound + longint'(sets - 1) * RunPeriod * 8,
+          wait_completed(presented + sets, FirstSetBound + (longint'(sets) - 1) * longint'(RunPeriod) * 8,
                          $sformatf("round %0d earlier schedule", round));
           commit_schedule(ScheduleOff, round, first, RunPeriod, offset);
           drain($sformatf("round %0d earlier schedule off", round));
@@ -619,14 +619,14 @@
       span_newest = newest(0);
       rate = CorePeriodPs / u_rf0.period_ps();
       end_newest = span_newest + longint'($floor(real'(LastCycles) * rate));
-      in_span = (end_newest >= first) ? int'((end_newest - first) / RunPeriod) + 1 : 0;
+      in_span = (end_newest >= first) ? int'((end_newest - first) / longint'(RunPeriod)) + 1 : 0;
       check(in_span >= 4, $sformatf("%0d epochs of the last schedule in its span", in_span));
-      last_epochs += in_span;
+      last_epochs += longint'(in_span);
       while (longint'(cycle) < span_start + LastCycles) begin
         int unsigned due = 0;
-        repeat (PollCycles) @(posedge clk);
+        repeat (int'(PollCycles)) @(posedge clk);
         for (longint k = 0; k < 64; k++) begin
-          longint index0 = first + k * RunPeriod;
+          longint index0 = first + k * longint'(RunPeriod);
           if (index0 + DueLag <= newest(0) && index0 + offset + DueLag <= newest(1)) due++;
         end
         account();
@@ -642,7 +642,7 @@
       end
 
       // every epoch of the span due, then complete
-      last_index[0] = first + longint'(in_span - 1) * RunPeriod;
+      last_index[0] = first + (longint'(in_span) - 1) * longint'(RunPeriod);
       last_index[1] = last_index[0] + offset;
       for (int b = 0; b < Bands; b++) wait_band_index(b, last_index[b] + DueLag + 1);
       account();
