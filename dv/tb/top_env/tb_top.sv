@@ -46,7 +46,8 @@ module tb_top;
     ScenarioEpochSet,
     ScenarioEpochLoss,
     ScenarioEpochCommit,
-    ScenarioEpochStrobe
+    ScenarioEpochStrobe,
+    ScenarioEpochFar
   } scenario_e;
 
   scenario_e scenario = ScenarioNone;
@@ -91,8 +92,9 @@ module tb_top;
       "epoch_loss": scenario = ScenarioEpochLoss;
       "epoch_commit": scenario = ScenarioEpochCommit;
       "epoch_strobe": scenario = ScenarioEpochStrobe;
+      "epoch_far": scenario = ScenarioEpochFar;
       default:
-      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe, iface_time, cmd_restart, cmd_loss, cmd_order, event_order, notch_snap, fe_core_reset, epoch_set, epoch_loss, epoch_commit or epoch_strobe)",
+      $fatal(1, "no scenario '%s' (+scenario=cmds, time, axi, reset, r1, 50ms, smoke, notch, acq, epoch, lock, fe, regs_map, codes, hold, hold_axi, gate, iface_fe, iface_time, cmd_restart, cmd_loss, cmd_order, event_order, notch_snap, fe_core_reset, epoch_set, epoch_loss, epoch_commit, epoch_strobe or epoch_far)",
              name);
     endcase
   end
@@ -160,5 +162,6 @@ module tb_top;
   `include "top_epoch_loss.svh"
   `include "top_epoch_commit.svh"
   `include "top_epoch_strobe.svh"
+  `include "top_epoch_far.svh"
 
 endmodule
