@@ -724,6 +724,24 @@ Unit tests
        case is required only at ``NEN_CFG_SMALL`` and is run at both sizes by ``epoch_unit`` and ``epoch_small``
        (A36). On the RTL before both mends it fails at ``NEN_CFG_SMALL`` with no set completed after the first commit
        in an epoch's first cycle, and with the cut at opening alone it fails with an older epoch 0 written cut (A37).
+   * - ``top_epoch_strobe``
+     - Scenario ``+scenario=epoch_strobe`` of the shared top-level bench, for the entry-time and skew strobes of a new
+       schedule while an epoch of the one before is still open. Both bands run with two vector channels each and the
+       measurement ring running. In each of five rounds a schedule A is committed with its first index in the first
+       40 samples of the block two to three blocks ahead of band 0, period 0 or 2^24 and a band-1 offset within 30
+       samples. Once band 0's input has passed A by 20 to 120 samples, a schedule B of period 2^24 is committed 60 to
+       250 samples ahead of it in A's block, and about three blocks later the schedule is disabled. So B's samples
+       reach the core while A's epoch 0 waits for its lane entries, and B's epoch 0 is dropped at opening because
+       B's commit cut A's epoch 1. A probe on the sample ports of ``nen_time_entry`` records the cycle in which each
+       index is presented, and a ``TIME_CAPTURE`` reference gives the time base of every cycle, so every entry time
+       and skew is predicted exactly. A's epoch 0 must carry the time base at its own sample in each band whose
+       sample came before B's commit and leave any other band unmeasured, every set must be bit-exact against the C
+       epoch and lane models, and every epoch missing from the ring must be the first of a schedule whose commit
+       cut the epoch before it. It passes at the default size with 7,902 checks over 165,478 cycles (``make test
+       T=top_epoch_strobe``, 19 s of simulation) and at ``NEN_CFG_SMALL`` with 762 checks (``make top-small``). At
+       both sizes 15 sets were written, 5 of them A's epoch 0, B's epoch 0 was dropped in every round, and in one
+       round A's band-1 sample came after B's commit. On the RTL before both mends it fails at both sizes with B's
+       entry times and skew in A's epoch 0 in every round (16 failed comparisons).
    * - ``top_cmd_restart``
      - Scenario ``+scenario=cmd_restart`` of the shared top-level bench. Six vector channels, each alone on its lane,
        are restarted in 32 rounds on the block just published or the next, with the start commit 0 to 320 cycles
