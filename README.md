@@ -119,7 +119,7 @@ an enable from a register that another reset clears asynchronously. Every unit h
 | `nen_lane_sched`, `nen_dump_merge` | per-band pass scheduling and ring release, dump merge | built, tested, ordering proved without a bound, release and wait bound proved to a depth, all 72 channels at the top level (`top_50ms`, `top_r1`), both laid out on ASAP7 |
 | `nen_loop` | CORDIC discriminators, second and third order filters, scalar, vector and hybrid modes | built, tested bit-exact, jitter measured on the unit, closed loops bit-exact at the top level (`top_codes`, `top_r1`), laid out on ASAP7 |
 | `nen_lock` | phase lock indicator, C/N0 in the log domain, slips, loss of lock, bit sync, data-bit records, tracking registers | built, tested against its model, also at the top level (`top_lock`, `top_fe`), C/N0 within 1 dB on the unit and on the model chain only (`make top-lock-long`), `nen_lock_front`, `nen_lock_post` and `nen_lock_regs` laid out on ASAP7, `nen_lock_core` not |
-| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, one entry per channel of the configuration per epoch, band loss, epoch sample entry times and band skew | built and tested, also at `NEN_CFG_SMALL` (`epoch_small`), all 72 channels per epoch at the top level (`top_epoch`, `top_epoch_set`), epoch commits at random cycles (`top_epoch_commit`), entry times exact on the unit (`time_entry`) and only bounded at the top, `nen_epoch` laid out on ASAP7 on the current sources, `nen_time_entry` laid out on ASAP7 |
+| `nen_epoch`, `nen_time_entry` | epoch gatherer with two buffers, one entry per channel of the configuration per epoch, band loss, epoch sample entry times and band skew | built and tested, also at `NEN_CFG_SMALL` (`epoch_small`), all 72 channels per epoch at the top level (`top_epoch`, `top_epoch_set`), epoch commits at random cycles (`top_epoch_commit`), entry times of an open epoch across a schedule commit (`top_epoch_strobe`), a first index 2^32 or more samples ahead (`top_epoch_far`), entry times exact on the unit (`time_entry`) and at the top in `top_epoch_strobe` and `top_epoch_far`, `nen_epoch` laid out on ASAP7 on the current sources, `nen_time_entry` laid out on ASAP7 |
 | `nen_acq` | job queue, capture with mixing and resampler, replica, radix-2^2 FFT pair, coherent and non-coherent sums, peak, second peak in the best bin and decision | built, tested bit-exact, target cycle count met on the `acq_unit` bench, decision agreement met there (`make acq-trials`, 496 of 500), jobs of 1,024 to 8,192 points and their records bit-exact at the top (`top_acq`), transform and snapshot sizes from the configuration struct (`acq_small`), a replica longer than one code period refused by the job check, the target job at the top (`make top-acq`), ten of its sub-units laid out on ASAP7 (the FFT stage module, peak search, replica, code spectrum, coherent and non-coherent sums, record, capture, registers, wipe) |
 | `nen_time` | time base, PPS with steering and exact residual, event timestamps handed over oldest first, epoch schedule | built and tested, also at the top level (`top_time`, `top_epoch`, `top_event_order`, the commit cycles fitted within their register writes), laid out on ASAP7 with the current port budgets |
 | `nen_dma` | four record rings, AXI4 write master, NCO command queue with status FIFO | built and tested, also at the top level (`top_axi`, `top_cmds`, `top_cmd_order`), bounded proof of the command queue, with the channel's flush and hold at a start or stop commit (`dma_cmdq`, `regs_chan`), not laid out (Known issues) |
@@ -304,7 +304,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
 - `.ci/run` took 101 minutes (6,072 s) on two processors, past the half-hour aim for the six CI targets, with a layout and long runs on the other six processors and its top-level compile stopped for about five minutes, so `make test` is past its ten-minute aim. On eight processors, on an earlier tree of this release with fewer tests, `.ci/run` took 14 minutes from its start to the end of `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
-- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
+- Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly, and at the top level only `top_epoch_strobe` and `top_epoch_far` do, around schedule commits), `top_epoch_strobe` never sees the new schedule's epoch 0 written, because within its ranges that epoch is always dropped at opening (the unit benches check that it takes its own strobes), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - Some outcomes of the interface chapter have limited checks. The shared top-level bench runs only `NEN_CFG_DEFAULT` in `make test`. `make top-small` runs its scenarios of the ports, commands and epochs at `NEN_CFG_SMALL` outside `make test`, and all pass except `top_cmds`, whose eight channel roles need more channels than the four of that configuration (it fails at its first start commit on a channel past 3). The other `NEN_CFG_SMALL` limits, other than those of acquisition, the epoch set and the `CH_COMMIT` channel check, are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433 at the default size, 22 at `NEN_CFG_SMALL`, where no band-reset flush meets the push). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
 - `make top-50ms` ran on the submitted RTL. `make top-r1` and `make acq-trials` ran on the submitted RTL but for the epoch gatherer's mends of design review rows A36 and A37, and the full-design `make synth` on the same RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
 - `top_epoch_loss_lane` fails: after a band's time loss the lane sends a present latch from each pass that runs on, the running and the loaded one (two per lane, where the lane chapter's start hold bound counts one), and a `LatchStopped` entry for a context whose latch of the same epoch had already left it, against the lane's one entry per context and epoch. The epoch gatherer keeps the first entry of each channel and drops entries of the reset band from the loss on, so every epoch record is correct (`top_epoch_loss`, 42 sets bit-exact). With one more entry the lane's start wait after a time loss can be six cycles longer than the chapter's 211, a bound that is not asserted (43 cycles measured by `lane_unit`).
