@@ -724,6 +724,28 @@ Unit tests
        case is required only at ``NEN_CFG_SMALL`` and is run at both sizes by ``epoch_unit`` and ``epoch_small``
        (A36). On the RTL before both mends it fails at ``NEN_CFG_SMALL`` with no set completed after the first commit
        in an epoch's first cycle, and with the cut at opening alone it fails with an older epoch 0 written cut (A37).
+   * - ``top_epoch_far``
+     - Scenario ``+scenario=epoch_far`` of the shared top-level bench, for a schedule whose first index lies 2^32 or
+       more samples ahead. Both bands run with two vector channels each. In each round a schedule with
+       ``EPOCH_FIRST_HI`` from 1 to 3, ``EPOCH_FIRST_LO`` up to 4,000 samples below band 0's newest index, a period
+       of 1,300 to 3,000 and a band-1 offset within 300 samples is committed, and 2,000 to 6,000 cycles later a
+       schedule of period 1,300 two to three blocks ahead replaces it for 57,984 cycles before a commit disables it.
+       The first round starts after the reset. Others start after an earlier schedule of period 1,300 that was run
+       and disabled, or after a schedule of period 2^32 minus 2,000 to 4,000, whose advance to epoch 1 carries past
+       2^32 and leaves that epoch presented until the far commit cuts it. A probe on the entry timer's sample inputs
+       gives the cycle in which each index left its front end, and the lane probe of ``top_hold`` gives every offer
+       at a lane. No lane may be offered an epoch before its band's front end has delivered a sample of the block
+       before the epoch's block, so the far epoch and the crossing epoch 1 must be the last presented of their
+       schedules, cut, with every entry cut. ``EPOCH_DROPPED`` must stay at 0, the last schedule must complete every
+       epoch of its span, and every set must be bit-exact against the C epoch and lane models, the entry times
+       included, each exactly the time base of the cycle in which its sample left the front end (one lag, 4 or 5
+       cycles, taken at the first entry time because the numbering of cycle 0 at the reset's edge is open) and the
+       skew their difference. At the default size (``make test T=top_epoch_far``, 52 s of
+       simulation) five rounds, two of them crossing 2^32, gave 46 sets, 7 with every entry cut, and 25,514 checks.
+       At ``NEN_CFG_SMALL`` (``make top-small``, 24 s) six rounds gave 56 sets, 9 with every entry cut, and 4,213
+       checks. The bench cannot reach a band index of 2^32, about 34 billion core cycles, so a running schedule
+       crosses 2^32 only by its period. On the RTL before both mends it fails at both sizes in the first round: every
+       lane is offered the far epoch, no epoch completes after it and epoch 0 of the last schedule is dropped.
    * - ``top_cmd_restart``
      - Scenario ``+scenario=cmd_restart`` of the shared top-level bench. Six vector channels, each alone on its lane,
        are restarted in 32 rounds on the block just published or the next, with the start commit 0 to 320 cycles
