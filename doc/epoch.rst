@@ -333,3 +333,10 @@ compared against the C model and 480 entries written (3,844 checks).
 ``top_epoch`` runs the gatherer in the whole design against the C epoch and lane models, with the schedule committed
 before the bands start. In its last run all ten record sets reached the measurement ring, none was dropped, and every
 record was bit-exact. The band-1 overflow fills stayed inside the test's burst.
+
+Schedule commits in the whole design are run by ``top_epoch_commit`` (commits at random cycles), ``top_epoch_strobe``
+(a schedule committed while the epoch 0 of the one before still waits for its entries, with the new first sample in
+the same block, so that the entry times of both schedules arrive while the old epoch is open) and ``top_epoch_far``
+(a first index 2^32 or more samples ahead of the front end, cut by the next commit, and an advance that carries past
+2^32). Each compares every set with the C epoch and lane models, entry times and skew included, and each runs at both
+configurations. The test plan gives their figures.
