@@ -338,5 +338,5 @@ Schedule commits in the whole design are run by ``top_epoch_commit`` (commits at
 (a schedule committed while the epoch 0 of the one before still waits for its entries, with the new first sample in
 the same block, so that the entry times of both schedules arrive while the old epoch is open) and ``top_epoch_far``
 (a first index 2^32 or more samples ahead of the front end, cut by the next commit, and an advance that carries past
-2^32). Each compares every set with the C epoch and lane models, entry times and skew included, and each runs at both
-configurations. The test plan gives their figures.
+2^32). Each compares every set with the C epoch and lane models and runs at both configurations. The last two predict
+the entry times and skew exactly, and ``top_epoch_commit`` bounds them. The test plan gives their figures.
