@@ -190,13 +190,13 @@ cover points hit, from 82 of 84 tests. The commits after that run change only do
 
 ## Measured results
 
-Each figure names the make target that measured it. Targets are the requirements' figures. `make top-50ms` ran on the
-submitted RTL. `make top-r1` and `make acq-trials` ran on the RTL of commit 952a652, which is the RTL submitted here
-but for the epoch gatherer's mends of design review rows A36 and A37. `make top-acq` ran
-on that of commit d4355cc, before the command queue's hold and the FIFO's read-side register. The full-design `make
-synth` ran on the RTL of commit 8779cf7, the same as 952a652. `make top-lock-long`, the reduced top's synthesis and the gate-level runs were made
-on earlier sources, before the mends of design review rows A21 to A35, and were not run again (Known issues). Their
-slices in `make test` and every unit test of the changed units ran on the current sources.
+Each figure names the make target that measured it. Targets are the requirements' figures. `make top-50ms`, `make
+top-r1` and the full-design `make synth` ran on the submitted RTL (that of commit 2e4b989). `make acq-trials` ran on
+the RTL of commit 952a652, before the mends of design review rows A36 to A40 in the epoch gatherer and the top's epoch
+offer, which change no acquisition logic. `make top-acq` ran on that of commit d4355cc, before the command queue's
+hold and the FIFO's read-side register. `make top-lock-long`, the reduced top's synthesis and the gate-level runs were
+made on earlier sources, before the mends of design review rows A21 to A35, and were not run again (Known issues).
+Their slices in `make test` and every unit test of the changed units ran on the current sources.
 
 | Figure | Measured | Target | Target that measures it |
 | --- | --- | --- | --- |
@@ -216,9 +216,9 @@ slices in `make test` and every unit test of the changed units ran on the curren
 | lane start wait after a time loss, gatherer at its slowest | 43 cycles | at most 211 (lane chapter) | `make test T=lane_unit` |
 | channel commit with the channel's pass in flight, offer to handshake (busy clears after it) | at most 651 cycles over three restarts | about 750 cycles with no holds (lane chapter) | `make test T=lane_unit` |
 | loop engine, 72 dumps back to back, first accepted to last update | 1,210 cycles | at most 1,210 (loop chapter) | `make test T=loop_unit` |
-| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, 65,228 checks (53 min each, side by side, after a 23-minute build, on the submitted RTL) | no sample dropped over 50 ms | `make top-50ms` |
+| all 72 channels with six correlators for 50 ms, sample clocks at +100 and -100 ppm, and both at +100 ppm | 2,700 dump records bit-exact in each run, 0 samples dropped, 0 records dropped, 65,228 checks (45 min each, side by side, after a 34-minute build, on the submitted RTL) | no sample dropped over 50 ms | `make top-50ms` |
 | the same over 2 ms, band 0 at +100 ppm and band 1 at -100 ppm | 112 dump records bit-exact, 0 samples dropped, 0 records dropped | no sample dropped | `make test T=top_50ms` |
-| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), 1,512 dumps bit-exact (19 min) | within 10 us (3,840 cycles) | `make top-r1` |
+| scalar update latency, 72 channels dumping in the same millisecond for 20 ms, worst dump to the pass that applies the update (1,512 updates, each at its dump sample) | 1,206 cycles (3.1 us), 1,512 dumps bit-exact (21 min, on the submitted RTL) | within 10 us (3,840 cycles) | `make top-r1` |
 | the same over 2 ms (216 updates, each at its dump sample) | 710 cycles (1.8 us) | within 10 us (3,840 cycles) | `make test T=top_r1` |
 | carrier jitter, 45 dB-Hz, 10 ms, 15 Hz PLL, 8 channels of 2,000 dumps pooled | 0.02152 rad, -0.11 dB from theory | within 1 dB | `make test T=loop_jitter` |
 | code jitter, 1 Hz DLL at half-chip spacing, same run | 0.00387 chip, -0.26 dB from theory | within 1 dB | `make test T=loop_jitter` |
@@ -306,7 +306,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly, and at the top level only `top_epoch_strobe` and `top_epoch_far` do, around schedule commits), `top_epoch_strobe` never sees the new schedule's epoch 0 written, because within its ranges that epoch is always dropped at opening (the unit benches check that it takes its own strobes), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - Some outcomes of the interface chapter have limited checks. The shared top-level bench runs only `NEN_CFG_DEFAULT` in `make test`. `make top-small` runs its scenarios of the ports, commands and epochs at `NEN_CFG_SMALL` outside `make test`, and all pass except `top_cmds`, whose eight channel roles need more channels than the four of that configuration (it fails at its first start commit on a channel past 3). The other `NEN_CFG_SMALL` limits, other than those of acquisition, the epoch set and the `CH_COMMIT` channel check, are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433 at the default size, 22 at `NEN_CFG_SMALL`, where no band-reset flush meets the push). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
-- `make top-50ms` ran on the submitted RTL. `make top-r1` and `make acq-trials` ran on the submitted RTL but for the epoch gatherer's mends of design review rows A36 and A37, and the full-design `make synth` on the same RTL. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
+- `make top-50ms`, `make top-r1` and the full-design `make synth` ran on the submitted RTL. `make acq-trials` ran on the submitted RTL but for the mends of design review rows A36 to A40 in the epoch gatherer and the top's epoch offer. `make top-acq` ran on commit d4355cc, before the command queue's hold and the sample FIFO's read-side register, which change no acquisition logic. `make top-lock-long`, the synthesis of the reduced top at `NEN_CFG_SMALL` and the gate-level runs on its netlist were not repeated on these sources for lack of machine time. Their slices in `make test` and every unit test of the changed units ran on the current sources.
 - `top_epoch_loss_lane` fails: after a band's time loss the lane sends a present latch from each pass that runs on, the running and the loaded one (two per lane, where the lane chapter's start hold bound counts one), and a `LatchStopped` entry for a context whose latch of the same epoch had already left it, against the lane's one entry per context and epoch. The epoch gatherer keeps the first entry of each channel and drops entries of the reset band from the loss on, so every epoch record is correct (`top_epoch_loss`, 42 sets bit-exact). With one more entry the lane's start wait after a time loss can be six cycles longer than the chapter's 211, a bound that is not asserted (43 cycles measured by `lane_unit`).
 - Synchronizer metastability is simulated only as one extra destination edge per changing bit (`NEN_SYNC_JITTER`, run by `fe_reset_jitter` and `common_fifo_async_jitter`, and outside `make test` on `fe_reset`, `fe_restart`, `fe_cdc` and `fe_overflow` for 60 seeds each at two sample clock phases, all passing). Metastability lasting past one edge, Gray-bus skew at the first stages (bounded only by the crossing constraints), a reset released close to an edge, and the synthesized netlist remain argued, not simulated.
 - The gatherer tells epochs of different schedules apart only by their buffers. When a schedule is committed again with the same first index and offset while its epoch 0 is still being handed to the lanes, that epoch is cut and the new epoch 0 has the same number and indices. Entries that lanes send later for the cut epoch, after its set has left, are taken by the new epoch 0, and the lanes' own entries for the new epoch are then dropped as second entries of their channels. The values are latches of the same sample, so the record is correct, but its entries come from the earlier hand-out. Telling the two apart needs a schedule tag carried through the lanes' epoch and latch types. Found by reading and on a scratch bench at the gatherer's ports, not in a committed test.
