@@ -8,18 +8,17 @@ searches code phase and Doppler, and every record reaches host memory through a 
 provides PPS with its quantization error, event timestamps and measurement epochs. The host sees a 32-bit AXI4-Lite
 slave.
 
-This is release 1.0 with the mends of design review rows A21 to A37: commands around commits and band resets, the
+This is release 1.0 with the mends of design review rows A21 to A40: commands around commits and band resets, the
 command queue flushed and holding a channel before its lane sees a start or stop, flushed outcomes in push order, the
 epoch set at `NEN_CFG_SMALL`, event records in event order, the notch outputs, the front-end restart fill and reset
-crossings, the sample FIFO's read side one register behind its synchronizers, the lane writeback reset, an epoch
-commit in the first cycle of an epoch's presentation or with an older epoch of the same number open, and a sign-off
-that judges recovery, removal and bounded clock crossings. For it `.ci/run` passed on a clean clone (lint, 95 tests
-with the two listed failures, elaboration, the CI proofs, the mutants and coverage, Building and testing), the changed
-blocks and the blocks routed before that sign-off were laid out again where machine time allowed (Layouts), and `make
-top-r1` and `make acq-trials` ran on these sources before the epoch gatherer's last two mends, and `make top-50ms`
-after them. The
-figures name the sources they ran on, and
-every miss and open item is under Known issues.
+crossings, the sample FIFO's read side one register behind its synchronizers, the lane writeback reset, epoch commits
+that meet an epoch's presentation or an older open epoch of the same number or indices, entry-time strobes that reach
+only their own schedule's epochs, an epoch offer taken only from a whole index, and a sign-off that judges recovery,
+removal and bounded clock crossings. For it `.ci/run` passed on a clean clone (lint, 97 tests with the two listed
+failures, elaboration, the CI proofs, the mutants and coverage, Building and testing), the changed blocks and the
+blocks routed before that sign-off were laid out again where machine time allowed (Layouts), the full design was
+synthesized on the submitted RTL, and `make top-50ms` and `make top-r1` ran on it. The figures name the sources they
+ran on, and every miss and open item is under Known issues.
 
 ```
  band b sample clock          |  core clock 384 MHz
@@ -106,7 +105,9 @@ inputs leave in event order (`top_event_order`), a held notch weight and zero be
 and the front ends drop nothing after a core reset at the nominal rate (`top_fe_core_reset`). A band reset at a swept
 delay around the epoch latch of a pass in flight leaves every epoch record set correct (`top_epoch_loss`), epoch
 commits at random cycles of period-0 schedules leave every epoch completed or dropped and counted, and the last
-schedule's epochs all complete (`top_epoch_commit`), and `make top-small` runs the port, command and epoch scenarios at `NEN_CFG_SMALL`. `make cdc` checks on
+schedule's epochs all complete (`top_epoch_commit`), a new schedule's entry times never land in an older open epoch
+(`top_epoch_strobe`), a first epoch index 2^32 or more samples ahead is offered to no lane and is cut by the next commit
+(`top_epoch_far`), and `make top-small` runs the port, command and epoch scenarios at `NEN_CFG_SMALL`. `make cdc` checks on
 the RTL that each sample clock stays in its own domain up to the front-end FIFOs, and that no register takes data or
 an enable from a register that another reset clears asynchronously. Every unit has its own self-checking tests. Tests that still fail are listed under known issues.
 
@@ -180,12 +181,11 @@ because instrumenting every file more than doubled its C++ compile (2,409 agains
 build grows by about a sixth. Every other RTL file is measured by its unit tests.
 
 On a clean clone of the RTL and testbench submitted here (an empty build folder and an empty HOME) `.ci/run` passed in
-101 minutes (6,072 s) pinned to two processors (`taskset -c 0-1`) while a layout and long runs used the other six, with
-its top-level compile stopped for about five minutes to leave memory to the layout's detailed routing: `make test` 93
-passed with `top_epoch_loss_lane` and `top_notch_near` listed, `make formal-ci` 6 tasks passed, `make mutants` 34
-killed, 2 waived and 4 proved, and `make coverage` 99.5% of 1,482 line points, 99.1% of 1,850 branch points and all 21
-cover points hit, from 82 of 84 tests. The commits after that run change only documents and one comment in
-`nen_epoch`, after which lint and its unit tests were run again.
+98 minutes (5,851 s) pinned to two processors (`taskset -c 0-1`) while long runs and other top-level builds used the
+other six: `make test` 95 passed with `top_epoch_loss_lane` and `top_notch_near` listed, `make formal-ci` 6 tasks
+passed, `make mutants` 37 killed, 2 waived and 4 proved, and `make coverage` 99.5% of 1,482 line points, 99.1% of
+1,852 branch points and all 21 cover points hit, from 84 of 86 tests. The commits after that run change only
+documents.
 `.ci/run` prints no time per target, and it has not been timed on an idle machine.
 
 ## Measured results
@@ -302,7 +302,7 @@ Each item is one line with its reason. Tests that fail are listed in `dv/known_f
 - Mutants m003 (equivalent only under the RAM wrapper's read-data contract, which no equivalence check accepts) and m009 (equivalent, `blank_hold_q` is never read before it is loaded, which eqy cannot prove) are waived (`dv/mutants/waived.txt`). Mutants m007, m020, m032 and m033 survive their tests and are proved equivalent (`dv/mutants/proved.txt`, `doc/mutants.rst`). The miter proofs start registers without a reset at zero in both copies. The miters of m007, m020 and both of m033 were run again on the current sources with the commands of `doc/mutants.rst` and prove the same depths. On a machine loaded about fourfold the m033 miter of `nen_acq_search` took 14.5 minutes, and a first attempt stopped at the 20-minute limit of `dv/mutants/miter.sh` undecided. The ROM of m032 has not changed since its proof. `make mutants` takes all four from `dv/mutants/proved.txt` without proving them again, so a change to their modules needs `make mutant-miter` or `make mutant-proof` run again by hand. All five proofs of `doc/mutants.rst` passed again on the current RTL.
 - Lint waivers are the `verilator lint_off` regions in `rtl/` (69 `SYNCASYNCNET`, 42 `UNUSEDSIGNAL`, 5 `PINCONNECTEMPTY`, 3 `UNUSEDPARAM`), and coverage exclusions are the lines of `dv/coverage_exclude.txt`, each with its reason. At 66 assertion sections a `SYNCASYNCNET` waiver is placed because the reset that disables the assertions also counts as a synchronous use for Verilator, which reports it in some lint builds and not in others. `make lint` fails without each of six of them, and the other 60 have not been tried without theirs, so some may be unneeded.
 - `duplicates` on `dv/` still pairs short runs (6 to 16 lines) that are not shared scaffolding: instance port lists of one unit wired to models in one bench and to real units in another, the formal harnesses' port lists and reference-state updates, per-record flag unpacking in the DPI layer, and mirrored write and read handshakes. It does not read `.svh` includes, where the shared bench pieces now live once.
-- `.ci/run` took 101 minutes (6,072 s) on two processors, past the half-hour aim for the six CI targets, with a layout and long runs on the other six processors and its top-level compile stopped for about five minutes, so `make test` is past its ten-minute aim. On eight processors, on an earlier tree of this release with fewer tests, `.ci/run` took 14 minutes from its start to the end of `make test`. It has not been timed on an idle machine.
+- `.ci/run` took 98 minutes (5,851 s) on two processors, past the half-hour aim for the six CI targets, with long runs and other top-level builds on the other six processors, so `make test` is past its ten-minute aim. On eight processors, on an earlier tree of this release with fewer tests, `.ci/run` took 14 minutes from its start to the end of `make test`. It has not been timed on an idle machine.
 - Some requirements are checked only on their unit bench, not at the top level: the 500 acquisition trials, jitter (which the requirements place on the loop unit) and accumulator overflow over 20 ms of full-scale input (`lane`). One requirement is checked by no test: that the RTL hard-codes no code but GPS L1 C/A. It was read in `rtl/` (the only code constant is the reset value of the channel code settings, C/A PRN 1). `make cdc` checks the sample clock domains structurally on the RTL, not on the netlist. The NumPy tracking model is compared with the loop engine in scalar and hybrid mode only, because a vector dump leaves nothing in the engine to compare with it (no update, no reported discriminator, and a state that the next dump in another mode clears). The test plan's table of requirements and checks gives each one.
 - Some top-level checks are weaker than their unit counterparts: `top_epoch` bounds the epoch entry times (the unit test `time_entry` checks them exactly, and at the top level only `top_epoch_strobe` and `top_epoch_far` do, around schedule commits), `top_epoch_strobe` never sees the new schedule's epoch 0 written, because within its ranges that epoch is always dropped at opening (the unit benches check that it takes its own strobes), `make test` runs the acquisition target job as a slice (bins 20 to 26 and two sums, the full 41 bins and ten sums in `make top-acq`), `top_time` fits each commit cycle within its register write, `top_reset` takes the first index after a band release from `FE_DROPPED`, no top-level scenario reaches a sample index of 2^32 (`fe_reset` and `epoch_unit` cross it).
 - Some outcomes of the interface chapter have limited checks. The shared top-level bench runs only `NEN_CFG_DEFAULT` in `make test`. `make top-small` runs its scenarios of the ports, commands and epochs at `NEN_CFG_SMALL` outside `make test`, and all pass except `top_cmds`, whose eight channel roles need more channels than the four of that configuration (it fails at its first start commit on a channel past 3). The other `NEN_CFG_SMALL` limits, other than those of acquisition, the epoch set and the `CH_COMMIT` channel check, are checked by no test. `top_iface_fe` cannot see at the ports which of its 256 `FE_SNAPSHOT` writes met a statistic update, and its longest command push has 56 commands waiting rather than the 64 of the bound (answered 380 cycles after acceptance against 433 at the default size, 22 at `NEN_CFG_SMALL`, where no band-reset flush meets the push). `top_iface_time` checks an `EVENT_CTRL` write that meets an edge, `pps_o`, `pps_error_o` and `irq_o` through a core reset, and interrupt line 0 low after its clear.
