@@ -56,8 +56,7 @@ dv/tb/top_hold/nen_top_hold_record_probe.sv
 dv/tb/top_epoch_loss/nen_top_loss_lane_probe.sv
 dv/tb/top_epoch_loss/nen_top_loss_epoch_probe.sv
 dv/tb/top_epoch_commit/nen_top_commit_probe.sv
-dv/tb/top_epoch_strobe/nen_top_strobe_probe.sv
-dv/tb/top_epoch_far/nen_top_far_probe.sv
+dv/tb/top_env/nen_top_entry_probe.sv
 dv/tb/top_env/tb_top.sv
 -f dv/cover/cover.f
 dv/cover/nen_top_coverage.vlt

@@ -153,6 +153,14 @@
 
   `include "dv/common/nen_top_host.svh"
 
+  // ENTRY TIMER PROBE
+  bind nen_time_entry nen_top_entry_probe u_entry_probe (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sample_valid_i(sample_valid_i),
+      .sample_i      (sample_i)
+  );
+
   task automatic wait_band_index(int b, longint index);
     if (b == 0) while (u_rf0.index < index) @(posedge clk);
     else while (u_rf1.index < index) @(posedge clk);

@@ -1,11 +1,3 @@
-  // PORT PROBE
-  bind nen_time_entry nen_top_far_probe u_far_probe (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .sample_valid_i(sample_valid_i),
-      .sample_i      (sample_i)
-  );
-
   // FIRST EPOCH INDICES 2^32 OR MORE SAMPLES AHEAD
   if (1) begin : g_epoch_far
     import nen_model_epoch_dpi::*;
@@ -131,8 +123,8 @@
     endfunction
 
     function automatic longint entered(int b, longint index);
-      if (!nen_top_far_pkg::presented(b, index)) return -1;
-      return cycle_at(nen_top_far_pkg::sample_ps[b][index-nen_top_far_pkg::first_index[b]]);
+      if (!nen_top_entry_pkg::presented(b, index)) return -1;
+      return cycle_at(nen_top_entry_pkg::presented_ps(b, index));
     endfunction
 
     // ==========================================================================
@@ -278,7 +270,7 @@
         offers_checked++;
         if (need < 0) continue;
         // indices arrive in order, so the first one delivered may already lie past the block
-        if (need < nen_top_far_pkg::first_index[b]) need = nen_top_far_pkg::first_index[b];
+        if (need < nen_top_entry_pkg::first_index[b]) need = nen_top_entry_pkg::first_index[b];
         at = entered(b, need);
         soft_check(at >= 0 && at < cycle_at(ev.time_ps), $sformatf(
                    "round %0d: lane %0d offered epoch %0d at band-%0d index %0d in cycle %0d, its front end delivered index %0d %s",
@@ -473,7 +465,7 @@
                        "%s: band %0d entry time %h for a sample delivered in cycle %0d", where, b, got, m));
           end
           at[b] = entry_time(m);
-          damaged = nen_top_far_pkg::sample_damaged[b][e.index[b]-nen_top_far_pkg::first_index[b]];
+          damaged = nen_top_entry_pkg::damaged(b, e.index[b]);
           measured_entries++;
         end
         nen_model_epoch_time(h, b, int'(measured[b]), int'(damaged), longint'(at[b][95:32]), int'(at[b][31:0]));
@@ -673,7 +665,7 @@
       watchdog_cycles = 200_000 + longint'(rounds) * 180_000;
       nen_top_commit_pkg::enabled = 1'b1;
       nen_top_hold_pkg::enabled = 1'b1;
-      nen_top_far_pkg::enabled = 1'b1;
+      nen_top_entry_pkg::enabled = 1'b1;
       short_code_bands(100.0, -100.0, 61);
       for (int b = 0; b < Bands; b++) begin
         fe_cfg[b] = '0;
@@ -708,7 +700,7 @@
       end
 
       // END OF RUN
-      check(nen_top_far_pkg::order_errors == 0, "the entry timer saw a sample index out of order");
+      check(nen_top_entry_pkg::order_errors == 0, "the entry timer saw a sample index out of order");
       check(probe_errors == 0, "a commit met a presented epoch that the probe had not seen open");
       check(ring_records.size() % SetRecords == 0, $sformatf(
             "%0d records in the measurement ring, not whole sets of %0d", ring_records.size(), SetRecords));

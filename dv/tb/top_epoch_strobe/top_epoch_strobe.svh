@@ -1,16 +1,7 @@
-  // PORT PROBE
-  bind nen_time_entry nen_top_strobe_probe u_strobe_probe (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .sample_valid_i(sample_valid_i),
-      .sample_i      (sample_i)
-  );
-
   // ENTRY TIMES OF AN OPEN EPOCH ACROSS THE COMMIT OF A NEW SCHEDULE
   if (1) begin : g_epoch_strobe
     import nen_model_epoch_dpi::*;
     import nen_top_commit_pkg::*;
-    import nen_top_strobe_pkg::*;
 
     localparam int Rounds = 5;
     localparam longint StartBlock = 4;
@@ -150,7 +141,8 @@
 
     // cycle in which band b's front end presented index, or -1
     function automatic longint presented(int b, longint index);
-      return presented_ps[b].exists(index) ? cycle_of(presented_ps[b][index]) : -1;
+      if (!nen_top_entry_pkg::presented(b, index)) return -1;
+      return cycle_of(nen_top_entry_pkg::presented_ps(b, index));
     endfunction
 
     // ==========================================================================
@@ -391,7 +383,7 @@
                      $sformatf("%s: band %0d sample captured in cycle %0d, presented in cycle %0d", where, b,
                                captured[b][e.index[b]], p_own));
         end
-        nen_model_epoch_time(h, b, int'(measured[b]), int'(measured[b] && damaged[b].exists(e.index[b])),
+        nen_model_epoch_time(h, b, int'(measured[b]), int'(measured[b] && nen_top_entry_pkg::damaged(b, e.index[b])),
                              longint'(want_time[b][95:32]), int'(want_time[b][31:0]));
       end
 
@@ -440,7 +432,7 @@
       watchdog_cycles = 600_000;
       if ($value$plusargs("strobe_seed=%d", seed)) rand_state = seed * 32'h9e3779b9 + 32'h1;
       nen_top_commit_pkg::enabled = 1'b1;
-      nen_top_strobe_pkg::enabled = 1'b1;
+      nen_top_entry_pkg::enabled = 1'b1;
       short_code_bands(100.0, -100.0, 61);
       for (int b = 0; b < Bands; b++) begin
         fe_cfg[b] = '0;
@@ -562,6 +554,7 @@
       $display("B's sample presented while A's epoch 0 was open: band 0 in %0d, band 1 in %0d of %0d rounds",
                exposures[0], exposures[1], Rounds);
       check(record_errors == 0 || soft_failures > 0, "record differences not counted");
+      check(nen_top_entry_pkg::order_errors == 0, "the entry timer saw a sample index out of order");
       check_soft_failures();
     endtask
 

@@ -1,5 +1,5 @@
 // Records the cycle in which each band's front end presents every sample index to the entry timer.
-package nen_top_far_pkg;
+package nen_top_entry_pkg;
 
   realtime sample_ps[2][$];  // by index from first_index
   bit sample_damaged[2][$];  // gap or overflow fill
@@ -22,9 +22,18 @@ package nen_top_far_pkg;
         index - first_index[band] < longint'(sample_ps[band].size());
   endfunction
 
+  // time of the rising edge that saw the index, for a presented index
+  function automatic realtime presented_ps(int band, longint index);
+    return sample_ps[band][index-first_index[band]];
+  endfunction
+
+  function automatic bit damaged(int band, longint index);
+    return presented(band, index) && sample_damaged[band][index-first_index[band]];
+  endfunction
+
 endpackage
 
-module nen_top_far_probe
+module nen_top_entry_probe
   import nen_pkg::*;
 (
     input logic             clk_i,
@@ -35,7 +44,7 @@ module nen_top_far_probe
 
   timeunit 1ps; timeprecision 1fs;
 
-  import nen_top_far_pkg::*;
+  import nen_top_entry_pkg::*;
 
   always @(posedge clk_i) begin
     if (rst_ni && enabled) begin
