@@ -161,6 +161,16 @@
       .sample_i      (sample_i)
   );
 
+  // newest index that the RF model of band b has handed over
+  function automatic longint newest(int b);
+    return ((b == 0) ? u_rf0.index : u_rf1.index) - 1;
+  endfunction
+
+  // core cycle whose rising edge came at time t
+  function automatic longint cycle_of(realtime t);
+    return longint'($floor(t / (2.0 * TbHalfPeriod)));
+  endfunction
+
   task automatic wait_band_index(int b, longint index);
     if (b == 0) while (u_rf0.index < index) @(posedge clk);
     else while (u_rf1.index < index) @(posedge clk);

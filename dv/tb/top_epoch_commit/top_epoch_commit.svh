@@ -130,14 +130,6 @@
       end
     end
 
-    function automatic longint newest(int b);
-      return ((b == 0) ? u_rf0.index : u_rf1.index) - 1;
-    endfunction
-
-    function automatic longint cycle_of(realtime t);
-      return longint'($floor(t / (2.0 * TbHalfPeriod)));
-    endfunction
-
     // time base value in 2^-32 sample at core cycle m, nominal rate and no steering
     function automatic logic [95:0] time_base(longint m);
       longint ticks = m - time_zero - 4;

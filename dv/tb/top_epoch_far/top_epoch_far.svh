@@ -108,10 +108,6 @@
       return longint'((t - release_ps) / (2.0 * TbHalfPeriod));
     endfunction
 
-    function automatic longint newest(int b);
-      return ((b == 0) ? u_rf0.index : u_rf1.index) - 1;
-    endfunction
-
     // The time base runs at the nominal rate, so the entry time of a sample presented in cycle m
     // is (m - lag) eighths of a sample. Whether the cycle of the reset's rising edge counts as
     // cycle 0 is open in the time base's numbering, so the lag is taken once, at the first entry

@@ -212,10 +212,6 @@
     int unsigned record_errors;
     int unsigned present_latches;
 
-    function automatic longint cycle_of(realtime t);
-      return longint'($floor(t / (2.0 * TbHalfPeriod)));
-    endfunction
-
     function automatic void tally(string key);
       class_count[key] = class_count.exists(key) ? class_count[key] + 1 : 1;
     endfunction

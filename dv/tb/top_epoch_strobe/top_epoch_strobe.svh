@@ -100,14 +100,6 @@
       end
     end
 
-    function automatic longint newest(int b);
-      return ((b == 0) ? u_rf0.index : u_rf1.index) - 1;
-    endfunction
-
-    function automatic longint cycle_of(realtime t);
-      return longint'($floor(t / (2.0 * TbHalfPeriod)));
-    endfunction
-
     longint capture_cycle;  // cycle a of the TIME_CAPTURE write
     logic [95:0] capture_time;  // TB(a + 3)
 
