@@ -751,8 +751,8 @@ Unit tests
        and skew is predicted exactly. A's epoch 0 must carry the time base at its own sample in each band whose
        sample came before B's commit and leave any other band unmeasured, every set must be bit-exact against the C
        epoch and lane models, and every epoch missing from the ring must be the first of a schedule whose commit
-       cut the epoch before it. It passes at the default size with 7,902 checks over 165,478 cycles (``make test
-       T=top_epoch_strobe``, 19 s of simulation) and at ``NEN_CFG_SMALL`` with 762 checks (``make top-small``). At
+       cut the epoch before it. It passes at the default size with 7,903 checks over 165,478 cycles (``make test
+       T=top_epoch_strobe``, 19 s of simulation) and at ``NEN_CFG_SMALL`` with 763 checks (``make top-small``). At
        both sizes 15 sets were written, 5 of them A's epoch 0, B's epoch 0 was dropped in every round, and in one
        round A's band-1 sample came after B's commit. On the RTL before both mends it fails at both sizes with B's
        entry times and skew in A's epoch 0 in every round (16 failed comparisons).
