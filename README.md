@@ -184,8 +184,10 @@ On a clean clone of the RTL and testbench submitted here (an empty build folder 
 98 minutes (5,851 s) pinned to two processors (`taskset -c 0-1`) while long runs and other top-level builds used the
 other six: `make test` 95 passed with `top_epoch_loss_lane` and `top_notch_near` listed, `make formal-ci` 6 tasks
 passed, `make mutants` 37 killed, 2 waived and 4 proved, and `make coverage` 99.5% of 1,482 line points, 99.1% of
-1,852 branch points and all 21 cover points hit, from 84 of 86 tests. The commits after that run change only
-documents.
+1,852 branch points and all 21 cover points hit, from 84 of 86 tests. The commits after that run change documents and the shared top-level bench (one entry-timer
+probe and two helpers shared by the epoch scenarios, one check added), after which `top_epoch_strobe`,
+`top_epoch_far`, `top_epoch_commit` and `top_epoch_loss` were run again at the default size and the first three at
+`NEN_CFG_SMALL`.
 `.ci/run` prints no time per target, and it has not been timed on an idle machine.
 
 ## Measured results
